@@ -10,11 +10,11 @@ module kd_prbs31_chk (
     output reg         err_valid
 );
 
-  reg  [30:0] hist_q;
-  reg  [30:0] hist_next;
-  reg  [ 4:0] count_next;
-  reg  [ 5:0] fill_q;
-  integer     bit_idx;
+  reg     [30:0] hist_q;
+  reg     [30:0] hist_next;
+  reg     [ 4:0] count_next;
+  reg     [ 5:0] fill_q;
+  integer        bit_idx;
 
   always @* begin
     hist_next  = hist_q;

@@ -8,10 +8,10 @@ module kd_prbs31_gen (
 
   localparam [30:0] SEED = 31'h7FFF_FFFF;
 
-  reg  [30:0] state_q;
-  reg  [30:0] state_next;
-  reg  [15:0] word_next;
-  integer     bit_idx;
+  reg     [30:0] state_q;
+  reg     [30:0] state_next;
+  reg     [15:0] word_next;
+  integer        bit_idx;
 
   // state_q[0] is the newest bit
   always @* begin

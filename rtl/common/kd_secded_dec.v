@@ -2,7 +2,7 @@
 // in data or check bits is corrected; a double error is flagged and the
 // data leaves as stored.
 module kd_secded_dec #(
-    parameter DATA_W = 16,
+    parameter DATA_W  = 16,
     parameter CHECK_W = 6
 ) (
     input  wire [DATA_W+CHECK_W-1:0] code,
@@ -13,14 +13,14 @@ module kd_secded_dec #(
 
   localparam HAM_W = CHECK_W - 1;
 
-  wire [DATA_W-1:0] data_raw = code[DATA_W-1:0];
-  wire [ HAM_W-1:0] ham_raw = code[DATA_W+HAM_W-1:DATA_W];
+  wire    [DATA_W-1:0] data_raw = code[DATA_W-1:0];
+  wire    [ HAM_W-1:0] ham_raw = code[DATA_W+HAM_W-1:DATA_W];
 
-  reg     [HAM_W-1:0] syndrome;
-  reg                 parity_fail;
-  integer             pos;
-  integer             bit_idx;
-  integer             chk;
+  reg     [ HAM_W-1:0] syndrome;
+  reg                  parity_fail;
+  integer              pos;
+  integer              bit_idx;
+  integer              chk;
 
   always @* begin
     syndrome = ham_raw;

@@ -1,7 +1,7 @@
 // Extended Hamming SECDED encoder. Check bits sit above the data bits:
 // code = {overall parity, Hamming checks, data}.
 module kd_secded_enc #(
-    parameter DATA_W = 16,
+    parameter DATA_W  = 16,
     parameter CHECK_W = 6
 ) (
     input  wire [        DATA_W-1:0] data,
@@ -10,11 +10,11 @@ module kd_secded_enc #(
 
   localparam HAM_W = CHECK_W - 1;
 
-  reg [HAM_W-1:0] ham;
-  reg             overall;
-  integer         pos;
-  integer         bit_idx;
-  integer         chk;
+  reg     [HAM_W-1:0] ham;
+  reg                 overall;
+  integer             pos;
+  integer             bit_idx;
+  integer             chk;
 
   // data bit j takes the j-th Hamming position that is not a power of two
   always @* begin

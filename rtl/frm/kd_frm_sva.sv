@@ -35,16 +35,19 @@ module kd_frm_sva (
 
   // fixed delays, one word out for every word in
   a_txg_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    settle_q == 2'd3 |-> txg_out_valid == $past(txg_in_valid, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q == 2'd3 |-> txg_out_valid == $past(
+      txg_in_valid, 3
+  ));
 
   a_scr_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    settle_q != 2'd0 |-> scr_out_valid == $past(scr_in_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q != 2'd0 |-> scr_out_valid == $past(
+      scr_in_valid
+  ));
 
   a_rx_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    settle_q == 2'd3 |-> rx_out_valid == $past(rx_in_valid, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q == 2'd3 |-> rx_out_valid == $past(
+      rx_in_valid, 3
+  ));
 
   // grids
   a_txg_grid :

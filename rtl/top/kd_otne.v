@@ -60,78 +60,78 @@ module kd_otne (
   );
 
   // configuration, commands and key loads from kd_mgt, all in clk
-  wire                  cfg_secure;
-  wire                  cfg_ais_on_fail;
-  wire                  cfg_fec_corr_en;
-  wire                  cfg_prbs_gen_en;
-  wire                  cfg_prbs_chk_en;
-  wire                  cfg_lpbk_ne;
-  wire                  cfg_lpbk_fe;
-  wire                  cfg_tx_slot;
-  wire [  KD_AID_W-1:0] cfg_tx_aid;
-  wire [  KD_AID_W-1:0] cfg_rx_aid;
-  wire [          15:0] cfg_lof_set;
-  wire [          15:0] cfg_lof_clr;
-  wire [          15:0] cfg_lom_set;
-  wire [          15:0] cfg_lom_clr;
-  wire [           3:0] cfg_mismatch_limit;
-  wire                  key_ld_tx;
-  wire                  key_ld_rx;
-  wire                  key_ld_slot;
-  wire [  KD_KEY_W-1:0] key_ld_key;
-  wire [  KD_CTR_W-1:0] key_ld_ctr;
-  wire                  zeroize;
-  wire                  inj_sm_bip;
-  wire                  inj_fec_sym;
-  wire                  inj_tag;
-  wire                  inj_lrx_ecc_single;
-  wire                  inj_lrx_ecc_double;
-  wire                  inj_fdec_ecc_single;
-  wire                  inj_fdec_ecc_double;
+  wire                    cfg_secure;
+  wire                    cfg_ais_on_fail;
+  wire                    cfg_fec_corr_en;
+  wire                    cfg_prbs_gen_en;
+  wire                    cfg_prbs_chk_en;
+  wire                    cfg_lpbk_ne;
+  wire                    cfg_lpbk_fe;
+  wire                    cfg_tx_slot;
+  wire [    KD_AID_W-1:0] cfg_tx_aid;
+  wire [    KD_AID_W-1:0] cfg_rx_aid;
+  wire [            15:0] cfg_lof_set;
+  wire [            15:0] cfg_lof_clr;
+  wire [            15:0] cfg_lom_set;
+  wire [            15:0] cfg_lom_clr;
+  wire [             3:0] cfg_mismatch_limit;
+  wire                    key_ld_tx;
+  wire                    key_ld_rx;
+  wire                    key_ld_slot;
+  wire [    KD_KEY_W-1:0] key_ld_key;
+  wire [    KD_CTR_W-1:0] key_ld_ctr;
+  wire                    zeroize;
+  wire                    inj_sm_bip;
+  wire                    inj_fec_sym;
+  wire                    inj_tag;
+  wire                    inj_lrx_ecc_single;
+  wire                    inj_lrx_ecc_double;
+  wire                    inj_fdec_ecc_single;
+  wire                    inj_fdec_ecc_double;
 
   // transmit chain
-  wire                  frm_txg_valid;
-  wire [ KD_WORD_W-1:0] frm_txg_data;
-  wire [   KD_SB_W-1:0] frm_txg_sb;
-  wire                  sec_tx_valid;
-  wire [ KD_WORD_W-1:0] sec_tx_data;
-  wire [   KD_SB_W-1:0] sec_tx_sb;
-  wire                  ohp_smt_valid;
-  wire [ KD_WORD_W-1:0] ohp_smt_data;
-  wire [   KD_SB_W-1:0] ohp_smt_sb;
-  wire                  fenc_valid;
-  wire [ KD_WORD_W-1:0] fenc_data;
-  wire [   KD_SB_W-1:0] fenc_sb;
-  wire                  frm_scr_valid;
-  wire [ KD_WORD_W-1:0] frm_scr_data;
-  wire [   KD_SB_W-1:0] frm_scr_sb;
+  wire                    frm_txg_valid;
+  wire [   KD_WORD_W-1:0] frm_txg_data;
+  wire [     KD_SB_W-1:0] frm_txg_sb;
+  wire                    sec_tx_valid;
+  wire [   KD_WORD_W-1:0] sec_tx_data;
+  wire [     KD_SB_W-1:0] sec_tx_sb;
+  wire                    ohp_smt_valid;
+  wire [   KD_WORD_W-1:0] ohp_smt_data;
+  wire [     KD_SB_W-1:0] ohp_smt_sb;
+  wire                    fenc_valid;
+  wire [   KD_WORD_W-1:0] fenc_data;
+  wire [     KD_SB_W-1:0] fenc_sb;
+  wire                    frm_scr_valid;
+  wire [   KD_WORD_W-1:0] frm_scr_data;
+  wire [     KD_SB_W-1:0] frm_scr_sb;
 
   // receive chain
-  wire                  ltx_rx_valid;
-  wire [ KD_WORD_W-1:0] ltx_rx_data;
-  wire                  lrx_valid;
-  wire [ KD_WORD_W-1:0] lrx_data;
-  wire [   KD_SB_W-1:0] lrx_sb;
-  wire                  frm_rx_valid;
-  wire [ KD_WORD_W-1:0] frm_rx_data;
-  wire [   KD_SB_W-1:0] frm_rx_sb;
-  wire                  fdec_valid;
-  wire [ KD_WORD_W-1:0] fdec_data;
-  wire [   KD_SB_W-1:0] fdec_sb;
-  wire                  ohp_smr_valid;
-  wire [ KD_WORD_W-1:0] ohp_smr_data;
-  wire [   KD_SB_W-1:0] ohp_smr_sb;
-  wire                  sec_rx_valid;
-  wire [ KD_WORD_W-1:0] sec_rx_data;
-  wire [   KD_SB_W-1:0] sec_rx_sb;
-  wire                  sec_rx_ais_req;
+  wire                    ltx_rx_valid;
+  wire [   KD_WORD_W-1:0] ltx_rx_data;
+  wire                    lrx_valid;
+  wire [   KD_WORD_W-1:0] lrx_data;
+  wire [     KD_SB_W-1:0] lrx_sb;
+  wire                    frm_rx_valid;
+  wire [   KD_WORD_W-1:0] frm_rx_data;
+  wire [     KD_SB_W-1:0] frm_rx_sb;
+  wire                    fdec_valid;
+  wire [   KD_WORD_W-1:0] fdec_data;
+  wire [     KD_SB_W-1:0] fdec_sb;
+  wire                    ohp_smr_valid;
+  wire [   KD_WORD_W-1:0] ohp_smr_data;
+  wire [     KD_SB_W-1:0] ohp_smr_sb;
+  wire                    sec_rx_valid;
+  wire [   KD_WORD_W-1:0] sec_rx_data;
+  wire [     KD_SB_W-1:0] sec_rx_sb;
+  wire                    sec_rx_ais_req;
 
   // transmit security engines
   wire [KD_AES_LANES-1:0] aes_tx_blk_valid;
-  wire [          KS_W-1:0] aes_tx_blk_ctr;
+  wire [        KS_W-1:0] aes_tx_blk_ctr;
   wire [KD_AES_LANES-1:0] aes_tx_blk_slot;
   wire [KD_AES_LANES-1:0] aes_tx_ks_valid;
-  wire [          KS_W-1:0] aes_tx_ks;
+  wire [        KS_W-1:0] aes_tx_ks;
   wire [    KD_SLOTS-1:0] aes_tx_slot_ready;
   wire                    aes_tx_busy;
   wire                    aes_tx_hkey_valid;
@@ -152,10 +152,10 @@ module kd_otne (
 
   // receive security engines
   wire [KD_AES_LANES-1:0] aes_rx_blk_valid;
-  wire [          KS_W-1:0] aes_rx_blk_ctr;
+  wire [        KS_W-1:0] aes_rx_blk_ctr;
   wire [KD_AES_LANES-1:0] aes_rx_blk_slot;
   wire [KD_AES_LANES-1:0] aes_rx_ks_valid;
-  wire [          KS_W-1:0] aes_rx_ks;
+  wire [        KS_W-1:0] aes_rx_ks;
   wire [    KD_SLOTS-1:0] aes_rx_slot_ready;
   wire                    aes_rx_busy;
   wire                    aes_rx_hkey_valid;
@@ -353,44 +353,44 @@ module kd_otne (
 
   // transmit: encryption and authentication
   kd_sec_tx u_sec_tx (
-      .clk             (clk),
-      .rst_n           (dp_rst_n),
-      .cfg_secure      (cfg_secure),
-      .cfg_aid         (cfg_tx_aid),
-      .cfg_slot        (cfg_tx_slot),
-      .inj_tag         (inj_tag),
-      .key_ld          (key_ld_tx),
-      .key_ld_slot     (key_ld_slot),
-      .key_ld_ctr      (key_ld_ctr),
-      .zeroize         (zeroize),
-      .in_valid        (frm_txg_valid),
-      .in_data         (frm_txg_data),
-      .in_sb           (frm_txg_sb),
-      .out_valid       (sec_tx_valid),
-      .out_data        (sec_tx_data),
-      .out_sb          (sec_tx_sb),
-      .slot_ready      (st_tx_slot_ready),
-      .aes_blk_valid   (aes_tx_blk_valid),
-      .aes_blk_ctr     (aes_tx_blk_ctr),
-      .aes_blk_slot    (aes_tx_blk_slot),
-      .aes_ks_valid    (aes_tx_ks_valid),
-      .aes_ks          (aes_tx_ks),
-      .ghs_in_valid    (ghs_tx_in_valid),
-      .ghs_in_widx     (ghs_tx_in_widx),
-      .ghs_in_data     (ghs_tx_in_data),
-      .ghs_in_start    (ghs_tx_in_start),
-      .ghs_in_end      (ghs_tx_in_end),
-      .ghs_in_abort    (ghs_tx_in_abort),
-      .ghs_in_slot     (ghs_tx_in_slot),
-      .ghs_aad_valid   (ghs_tx_aad_valid),
-      .ghs_aad_data    (ghs_tx_aad_data),
-      .ghs_hash_valid  (ghs_tx_hash_valid),
-      .ghs_hash        (ghs_tx_hash),
-      .slot_active     (st_tx_slot_active),
-      .ctr0            (val_tx_ctr0),
-      .ctr1            (val_tx_ctr1),
-      .ev_smf          (ev_tx_smf),
-      .ev_break        (ev_tx_break)
+      .clk           (clk),
+      .rst_n         (dp_rst_n),
+      .cfg_secure    (cfg_secure),
+      .cfg_aid       (cfg_tx_aid),
+      .cfg_slot      (cfg_tx_slot),
+      .inj_tag       (inj_tag),
+      .key_ld        (key_ld_tx),
+      .key_ld_slot   (key_ld_slot),
+      .key_ld_ctr    (key_ld_ctr),
+      .zeroize       (zeroize),
+      .in_valid      (frm_txg_valid),
+      .in_data       (frm_txg_data),
+      .in_sb         (frm_txg_sb),
+      .out_valid     (sec_tx_valid),
+      .out_data      (sec_tx_data),
+      .out_sb        (sec_tx_sb),
+      .slot_ready    (st_tx_slot_ready),
+      .aes_blk_valid (aes_tx_blk_valid),
+      .aes_blk_ctr   (aes_tx_blk_ctr),
+      .aes_blk_slot  (aes_tx_blk_slot),
+      .aes_ks_valid  (aes_tx_ks_valid),
+      .aes_ks        (aes_tx_ks),
+      .ghs_in_valid  (ghs_tx_in_valid),
+      .ghs_in_widx   (ghs_tx_in_widx),
+      .ghs_in_data   (ghs_tx_in_data),
+      .ghs_in_start  (ghs_tx_in_start),
+      .ghs_in_end    (ghs_tx_in_end),
+      .ghs_in_abort  (ghs_tx_in_abort),
+      .ghs_in_slot   (ghs_tx_in_slot),
+      .ghs_aad_valid (ghs_tx_aad_valid),
+      .ghs_aad_data  (ghs_tx_aad_data),
+      .ghs_hash_valid(ghs_tx_hash_valid),
+      .ghs_hash      (ghs_tx_hash),
+      .slot_active   (st_tx_slot_active),
+      .ctr0          (val_tx_ctr0),
+      .ctr1          (val_tx_ctr1),
+      .ev_smf        (ev_tx_smf),
+      .ev_break      (ev_tx_break)
   );
 
   kd_aes u_aes_tx (
