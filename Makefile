@@ -16,10 +16,20 @@ TESTS_XFAIL :=
 .PHONY: all lint test elab model clean model-lib
 all: lint elab test
 
+# every RTL source, so files added later are checked too
+RTL_SOURCES := $(sort $(shell find rtl -name '*.v' -o -name '*.sv'))
+
 -include dv/model/model.mk
 include $(wildcard dv/*/test.mk)
 
+# The formatter's verify mode exits 0 on a missing file or a syntax error,
+# so any message on stderr counts as a failure as well.
 lint:
+	@test -n "$(RTL_SOURCES)" || { echo "FAIL format: no RTL sources found"; exit 1; }
+	@bad=0; for f in $(RTL_SOURCES); do \
+	  msg=$$(verible-verilog-format --verify "$$f" 2>&1 >/dev/null); rc=$$?; \
+	  if [ $$rc -ne 0 ] || [ -n "$$msg" ]; then echo "FAIL format: $$f: $${msg:-exit $$rc}"; bad=1; fi; \
+	done; exit $$bad
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/kd_otne.f --top-module $(TOP)
 	slang --quiet -F rtl/kd_otne.f --top $(TOP)
 
