@@ -5,3 +5,4 @@
 -F sec/sec_sva.f
 -F ohp/ohp_sva.f
 -F mgt/mgt_sva.f
+top/kd_otne_sva.sv

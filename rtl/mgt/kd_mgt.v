@@ -35,6 +35,7 @@ module kd_mgt (
     output wire [ 15:0] cfg_lom_set,
     output wire [ 15:0] cfg_lom_clr,
     output wire [  3:0] cfg_mismatch_limit,
+    output wire         dp_hold,
     // key loads and commands
     output wire         key_ld_tx,
     output wire         key_ld_rx,
@@ -300,6 +301,9 @@ module kd_mgt (
       .zeroize           (zeroize),
       .inj               (mgt_inj)
   );
+
+  // the datapath waits for its first configuration after a reset
+  assign dp_hold             = !mgt_cfg_valid_c;
 
   assign inj_sm_bip          = mgt_inj[KD_INJ_SM_BIP];
   assign inj_fec_sym         = mgt_inj[KD_INJ_FEC_SYM];

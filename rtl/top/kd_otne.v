@@ -75,6 +75,7 @@ module kd_otne (
   wire [            15:0] cfg_lom_set;
   wire [            15:0] cfg_lom_clr;
   wire [             3:0] cfg_mismatch_limit;
+  wire                    dp_hold;
   wire                    key_ld_tx;
   wire                    key_ld_rx;
   wire                    key_ld_slot;
@@ -256,6 +257,7 @@ module kd_otne (
       .cfg_lom_set        (cfg_lom_set),
       .cfg_lom_clr        (cfg_lom_clr),
       .cfg_mismatch_limit (cfg_mismatch_limit),
+      .dp_hold            (dp_hold),
       .key_ld_tx          (key_ld_tx),
       .key_ld_rx          (key_ld_rx),
       .key_ld_slot        (key_ld_slot),
@@ -316,6 +318,11 @@ module kd_otne (
       .ev_prbs_err        (ev_prbs_err)
   );
 
+  // Both inputs are ignored until the first configuration after a datapath reset has landed, so no
+  // frame is built or checked on the reset values.
+  wire run_client_tx_valid = client_tx_valid && !dp_hold;
+  wire run_line_rx_valid = line_rx_valid && !dp_hold;
+
   // transmit: framing grid
   kd_frm u_frm (
       .clk          (clk),
@@ -324,7 +331,7 @@ module kd_otne (
       .cfg_lof_clr  (cfg_lof_clr),
       .cfg_lom_set  (cfg_lom_set),
       .cfg_lom_clr  (cfg_lom_clr),
-      .txg_in_valid (client_tx_valid),
+      .txg_in_valid (run_client_tx_valid),
       .txg_in_sof   (client_tx_sof),
       .txg_in_data  (client_tx_data),
       .txg_out_valid(frm_txg_valid),
@@ -494,7 +501,7 @@ module kd_otne (
       .in_valid     (frm_scr_valid),
       .in_data      (frm_scr_data),
       .in_sb        (frm_scr_sb),
-      .line_rx_valid(line_rx_valid),
+      .line_rx_valid(run_line_rx_valid),
       .line_rx_data (line_rx_data),
       .line_tx_valid(line_tx_valid),
       .line_tx_data (line_tx_data),
