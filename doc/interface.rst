@@ -454,6 +454,30 @@ inputs are ignored. A management reset clears the registers, sticky alarms and t
 APB ignores requests while ``presetn`` is asserted. Handshakes in flight across the boundary complete
 or abort as the register map states.
 
+A datapath reset alone leaves the configuration registers as software wrote them, but the datapath's
+own copy returns to the reset values. To avoid building or checking a frame on values that software
+never wrote, the datapath stays held as in reset after ``rst_n`` is released until the configuration
+has been handed over again. During the hold both outputs keep ``valid`` low and both inputs are
+ignored. The handoff starts on the ``pclk`` edge after ``DP_READY`` sets and lands on the third ``clk``
+edge after it, and the first words taken in the cycle it lands already run on the handed-over set.
+Counting ``pclk`` edges from the release of ``rst_n``, ``DP_READY`` sets on edge 2 or 3 and the hold
+ends before edge 4 or 5. ``make test-mgt`` measured holds of 13 to 18 ``clk`` cycles from the release
+of ``rst_n``. Everything this specification counts from reset (the first client ``sof``, frame 0 on
+the line, the first frames of the defect and BIP rules) counts from the end of the hold.
+
+An APB access that completes during the hold sees the registers as software wrote them and
+``CFG_BUSY`` set. Up to the edge on which ``DP_READY`` sets it also sees ``DP_READY`` clear, with
+commands and counter reads refused and the datapath fields of ``STATUS`` reading zero. The access that
+completes on the next edge, while the datapath is still held, sees ``DP_READY`` set and is served as
+usual, so a command written then is accepted and carried out. A configuration write during the hold
+causes one more handoff, as at any other time. ``CFG_BUSY`` clears about seven ``pclk`` cycles after
+the handoff starts.
+
+When ``presetn`` is released after ``rst_n``, the hold lasts until the first handoff after the
+management reset, which carries the register reset values. Counting from the release of ``presetn``,
+it ends before edge 6 (25 ``clk`` cycles in ``make test-mgt``). A management reset alone starts no
+hold, and the datapath keeps running on the values it has.
+
 Registers
 ---------
 

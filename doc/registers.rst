@@ -552,7 +552,7 @@ reset of one domain alone does.
      - Management reset (``presetn``) alone
    * - Configuration registers
      - Kept. They are handed to the datapath again as soon as ``DP_READY`` sets, and until that
-       handoff completes the datapath runs on the reset values
+       handoff lands the datapath is held as in reset
      - Return to their reset values. The datapath keeps running on the values it has, and the first
        configuration write after the reset hands over the whole set
    * - Key staging, ``LOAD_CTR``
@@ -587,4 +587,5 @@ its commands and counter reads refused, and from edge 5 on everything is accepte
 reset alone the registers keep their values, and commands and counter reads are refused until
 ``DP_READY`` sets, which is two or three ``pclk`` edges after the release of ``rst_n``. The datapath outputs of the block
 (configuration, key load, zeroize and error insertion) hold their reset values while ``rst_n`` is
-asserted, and ``CTRL`` reset values while the first handoff is pending.
+asserted, and the configuration keeps its reset values until the first handoff lands. The datapath
+is held meanwhile, as the specification's Resets section describes.
