@@ -116,6 +116,7 @@ module tb_mgt;
   wire [ 63:0] key_ld_ctr;
   wire         zeroize;
   wire [  6:0] inj;
+  wire         dp_hold;
 
   reg  [ 19:0] st_lane_lock = '0;
   reg  [ 19:0] st_bits = 20'h1;
@@ -176,6 +177,7 @@ module tb_mgt;
       .cfg_lom_set        (cfg_lom_set),
       .cfg_lom_clr        (cfg_lom_clr),
       .cfg_mismatch_limit (cfg_mismatch_limit),
+      .dp_hold            (dp_hold),
       .key_ld_tx          (key_ld_tx),
       .key_ld_rx          (key_ld_rx),
       .key_ld_slot        (key_ld_slot),
@@ -246,6 +248,9 @@ module tb_mgt;
       if (errors < 40) $error("%s", what);
     end
   endfunction
+
+  // the datapath is held through every datapath reset
+  always @(negedge clk) if (!rst_n) check(dp_hold === 1'b1, "datapath not held in its reset");
 
   // register model
   logic [31:0] m_ctrl, m_lof, m_lom, m_mismatch, m_tx_aid, m_rx_aid, m_irq_en, m_alarm;
@@ -530,7 +535,8 @@ module tb_mgt;
   // the handoff register may hold a key only while its command is outstanding
   always @(posedge pclk)
     if (!dut.u_regs.cmd_req)
-      check(dut.u_regs.cmd_key == 0, "key left in the handoff register with no command outstanding");
+      check(dut.u_regs.cmd_key == 0,
+            "key left in the handoff register with no command outstanding");
 
   // snapshot checks against the record
   logic [31:0] bank[ALL_COUNTERS];
@@ -777,7 +783,8 @@ module tb_mgt;
     m_key_staged = 0;
     m_load_ctr = 0;
     wait_idle("load of the empty active slot");
-    check(loads.size() == n + 1 && !loads[n].rx && loads[n].slot, "empty active transmit slot not loaded");
+    check(loads.size() == n + 1 && !loads[n].rx && loads[n].slot,
+          "empty active transmit slot not loaded");
 
     // error insertion, all requested lines in one cycle
     for (int b = 0; b < 7; b++) inj_pulses[b] = 0;
@@ -1054,6 +1061,116 @@ module tb_mgt;
     alarm_quiet = 0;
   endtask
 
+  // The datapath hold after a datapath reset, alone or with a management reset that ends later.
+  // The first access starts right after the release, or one pclk cycle later so that it completes
+  // on the edge after DP_READY sets, while the datapath is still held.
+  task automatic test_dp_hold(input bit with_mg_reset, input bit late_access);
+    int clk_cycles = 0;
+    int pclk_edges = 0;
+    int edges_held = 0;
+    int held_accesses = 0;
+    bit released = 0;
+    logic [31:0] d;
+    bit err;
+
+    // a set that differs from the reset values in every field the top-level test uses
+    alarm_quiet = 1;
+    wr_cfg(R_CTRL, 32'h0000_0125);
+    wr_cfg(R_LOF_THR, 32'h0003_0005);
+    wr_cfg(R_LOM_THR, 32'h0004_0006);
+    wait_idle("before the held reset");
+    model_handoff();
+    check_cfg("before the held reset");
+    check(dp_hold === 1'b0, "datapath held in normal operation");
+
+    @(negedge clk);
+    #0.3;
+    rst_n_ext = 1'b0;
+    if (with_mg_reset) presetn_ext = 1'b0;
+    #0.1;
+    check(dp_hold === 1'b1, "no hold as the datapath reset asserts");
+    repeat (6) @(posedge pclk);
+    model_dp_reset();
+    check_cfg("during the held reset");
+    // A release early in the pclk cycle puts DP_READY on edge 2 and the end of the hold after edge 3.
+    @(posedge pclk);
+    #(late_access ? 0.05 : 0.1 * $urandom_range(1, 99));
+    rst_n_ext = 1'b1;
+    if (with_mg_reset) begin
+      // the datapath stays held for as long as the registers are in reset
+      repeat (8) @(posedge pclk);
+      check(dp_hold === 1'b1, "hold ended while the management side was in reset");
+      model_mg_reset();
+      alarm_quiet = 1;
+      release_mg_reset();
+    end
+    model_handoff();
+
+    fork
+      // clk side: reset values during the hold, the written set from its first free cycle
+      begin
+        while (!released) begin
+          @(negedge clk);
+          clk_cycles++;
+          if (dp_hold) begin
+            if (!with_mg_reset) check(cfg_lof_set == 16'h0A08, "hold without the reset values");
+          end else begin
+            released   = 1;
+            edges_held = pclk_edges;
+            check_cfg("first cycle after the hold");
+          end
+          check(clk_cycles < 100, "hold never ended");
+          if (clk_cycles >= 100) released = 1;
+        end
+      end
+      begin
+        while (!released) begin
+          @(posedge pclk);
+          pclk_edges++;
+        end
+      end
+
+      // APB side: every access that completes while the datapath is held sees CFG_BUSY
+      begin
+        if (late_access) begin
+          @(posedge pclk);
+          apb(1'b1, R_CMD, CMD_SNAPSHOT, 4'hF, d, err);
+          check(dp_hold === 1'b1, "the access on pclk edge 3 completed after the hold");
+          check(!err, "command refused on the edge after DP_READY set");
+          held_accesses++;
+        end
+        while (dp_hold) begin
+          rd(R_STATUS, d, err);
+          if (!dp_hold) break;
+          held_accesses++;
+          if (with_mg_reset && err) begin
+            check(d == 0, "read data with pslverr in the management reset");
+          end else begin
+            check(!err && d[ST_CFG_BUSY], $sformatf("STATUS %08x during the hold", d));
+            check(d == status_expected(d[ST_CMD_BUSY], 1, d[ST_DP_READY]), $sformatf(
+                  "STATUS %08x during the hold", d));
+          end
+        end
+      end
+    join
+
+    $display(
+        "datapath hold%s: ends %0d clk cycles after the release, after pclk edge %0d, %0d accesses completed in it",
+        with_mg_reset ? " after both resets" : "", clk_cycles, edges_held, held_accesses);
+
+    // the handoff leaves on the edge after DP_READY sets and lands before the next one
+    if (with_mg_reset)
+      check(edges_held == 5, $sformatf("hold ended after pclk edge %0d of presetn", edges_held));
+    else
+      check(edges_held == 3 || edges_held == 4, $sformatf(
+            "hold ended after pclk edge %0d of rst_n", edges_held));
+    check(held_accesses > 0, "no access completed during the hold");
+    wait_idle("after the hold");
+    check_cfg("after the hold");
+    check(dp_hold === 1'b0, "held after the handoff");
+    alarm_quiet = 0;
+  endtask
+
   // a management reset at a sweep of delays after a key load and a configuration write
   task automatic test_mg_reset_in_flight();
     int carried = 0;
@@ -1146,6 +1263,9 @@ module tb_mgt;
     test_mg_reset();
     test_mg_reset_in_flight();
     test_dp_reset_in_flight();
+    test_dp_hold(0, 0);
+    test_dp_hold(0, 1);
+    test_dp_hold(1, 0);
 
     $display("checks %0d errors %0d, key loads %0d", checks, errors, loads.size());
     if (errors == 0) $display("KD-PASS tb_mgt");
