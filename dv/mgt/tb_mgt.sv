@@ -1061,6 +1061,11 @@ module tb_mgt;
     alarm_quiet = 0;
   endtask
 
+  // shortest and longest hold after rst_n alone
+  int hold_min = 1000;
+  int hold_max = 0;
+  int hold_count = 0;
+
   // The datapath hold after a datapath reset, alone or with a management reset that ends later.
   // The first access starts right after the release, or one pclk cycle later so that it completes
   // on the edge after DP_READY sets, while the datapath is still held.
@@ -1157,6 +1162,12 @@ module tb_mgt;
     $display(
         "datapath hold%s: ends %0d clk cycles after the release, after pclk edge %0d, %0d accesses completed in it",
         with_mg_reset ? " after both resets" : "", clk_cycles, edges_held, held_accesses);
+
+    if (!with_mg_reset) begin
+      hold_min = clk_cycles < hold_min ? clk_cycles : hold_min;
+      hold_max = clk_cycles > hold_max ? clk_cycles : hold_max;
+      hold_count++;
+    end
 
     // the handoff leaves on the edge after DP_READY sets and lands before the next one
     if (with_mg_reset)
@@ -1263,9 +1274,11 @@ module tb_mgt;
     test_mg_reset();
     test_mg_reset_in_flight();
     test_dp_reset_in_flight();
-    test_dp_hold(0, 0);
+    for (int pass = 0; pass < 16; pass++) test_dp_hold(0, 0);
     test_dp_hold(0, 1);
     test_dp_hold(1, 0);
+    $display("datapath hold after rst_n alone: %0d to %0d clk cycles over %0d releases", hold_min,
+             hold_max, hold_count);
 
     $display("checks %0d errors %0d, key loads %0d", checks, errors, loads.size());
     if (errors == 0) $display("KD-PASS tb_mgt");
