@@ -20,8 +20,8 @@ type
   ev_t: enum { E_IDLE, E_START, E_TAG0, E_TAG1, E_HDR14, E_HDR15, E_END, E_LOSS };
   -- what the next word can be
   pos_t: enum { P_START, P_TAG0, P_TAG1, P_HDR14, P_HDR15, P_END };
-  -- what a header copy carries on the line
-  copy_t: enum { C_TRUE, C_FLAGGED, C_FORGED };
+  -- the tag as frame 1 brings it, as sent or with a byte flagged uncorrectable
+  tag_t: enum { T_GOOD, T_FLAGGED };
   mcount_t: 0..LIMIT;
   lost_t: 0..3;
   open_t: 0..3;
@@ -30,6 +30,17 @@ type
     has: boolean;
     slot: slot_t;
     ctr: ctr_t;
+  end;
+
+  -- decision prepared for the next start
+  plan_t: record
+    has: boolean;
+    slot: slot_t;
+    ctr: ctr_t;
+    replay: boolean;
+    jump: boolean;
+    follow: boolean;
+    jump_ctr: ctr_t;
   end;
 
   smf_t: record
@@ -68,7 +79,8 @@ var
   hdr_b: hdr_t;
   soh_ev: ev_t;
   soh_copy: hdr_t;
-  soh_tag_ok: boolean;
+  soh_tag: tag_t;
+  hsel: hdr_t;
   cur: smf_t;
   pend: smf_t;
   hash_ok: boolean;
@@ -77,13 +89,7 @@ var
   last_ctr: ctr_t;
   jump_valid: boolean;
   jump_ctr: ctr_t;
-  plan_has: boolean;
-  plan_slot: slot_t;
-  plan_ctr: ctr_t;
-  plan_replay: boolean;
-  plan_jump: boolean;
-  plan_follow: boolean;
-  plan_jump_ctr: ctr_t;
+  plan: plan_t;
 
   -- observers
   open: open_t;
@@ -120,22 +126,32 @@ begin
   return true;
 end;
 
--- plan registers, computed from this cycle's registers for the next cycle
-procedure compute_plan();
+-- the later clean copy, none when two clean copies differ
+function choose(a: hdr_t; b: hdr_t): hdr_t;
+var h: hdr_t;
+begin
+  clear_hdr(h);
+  if a.has & b.has then
+    if a.slot = b.slot & a.ctr = b.ctr then h := b; endif;
+  elsif b.has then
+    h := b;
+  elsif a.has then
+    h := a;
+  endif;
+  return h;
+end;
+
+-- The plan registers take, at each edge, what this cycle's registers give, so a start uses the
+-- registers of two cycles before it. The registered header choice (hsel) is itself taken from the
+-- copies as they stand after the edge.
+procedure compute_plan(var p: plan_t);
 var h: hdr_t;
 var n: hdr_t;
 var force: boolean;
 var jump: boolean;
 var follow: boolean;
 begin
-  clear_hdr(h);
-  if hdr_a.has & hdr_b.has then
-    if hdr_a.slot = hdr_b.slot & hdr_a.ctr = hdr_b.ctr then h := hdr_b; endif;
-  elsif hdr_b.has then
-    h := hdr_b;
-  elsif hdr_a.has then
-    h := hdr_a;
-  endif;
+  h := hsel;
   n := h;
   force := false;
   jump := false;
@@ -166,22 +182,22 @@ begin
       endif;
     endif;
   endif;
-  plan_has := n.has;
-  plan_follow := follow;
-  plan_jump := jump & n.has;
+  p.has := n.has;
+  p.follow := follow;
+  p.jump := jump & n.has;
   if n.has then
-    plan_slot := n.slot;
-    plan_ctr := n.ctr;
-    plan_replay := force | !(n.ctr > floor[n.slot]) | !above_cur(n.slot, n.ctr);
+    p.slot := n.slot;
+    p.ctr := n.ctr;
+    p.replay := force | !(n.ctr > floor[n.slot]) | !above_cur(n.slot, n.ctr);
   else
-    undefine plan_slot;
-    undefine plan_ctr;
-    plan_replay := false;
+    undefine p.slot;
+    undefine p.ctr;
+    p.replay := false;
   endif;
   if jump & n.has then
-    plan_jump_ctr := h.ctr;
+    p.jump_ctr := h.ctr;
   else
-    undefine plan_jump_ctr;
+    undefine p.jump_ctr;
   endif;
 end;
 
@@ -194,7 +210,7 @@ begin
 end;
 
 -- one clock cycle: inputs, then every register from the values before the edge
-procedure step(ev: ev_t; kl: 0..2; zz: boolean; tag_ok: boolean; copy: hdr_t; hash_now: boolean);
+procedure step(ev: ev_t; kl: 0..2; zz: boolean; tag: tag_t; copy: hdr_t; hash_now: boolean);
 var ld: boolean;
 var ks: slot_t;
 var good: boolean;
@@ -225,18 +241,18 @@ begin
 
   -- decision at the start, readiness checked in the same cycle
   if start_now then
-    if !plan_has then
+    if !plan.has then
       k := K_NOHDR;
-    elsif !ready(plan_slot) | (ld & ks = plan_slot) | zz then
+    elsif !ready(plan.slot) | (ld & ks = plan.slot) | zz then
       k := K_NOKEY;
-    elsif plan_replay then
+    elsif plan.replay then
       k := K_REPLAY;
     else
       k := K_DEC;
-      if passed[plan_slot][plan_ctr] then
+      if passed[plan.slot][plan.ctr] then
         error "a passed counter is decrypted again";
       endif;
-      if plan_ctr <= floor[plan_slot] then
+      if plan.ctr <= floor[plan.slot] then
         error "decryption starts at or below the floor";
       endif;
     endif;
@@ -252,7 +268,7 @@ begin
         v := V_NOKEY;
       elsif !hash_ok then
         v := V_LOST;
-      elsif soh_tag_ok & old_pend.truth.has & old_pend.truth.slot = old_pend.slot &
+      elsif soh_tag = T_GOOD & old_pend.truth.has & old_pend.truth.slot = old_pend.slot &
             old_pend.truth.ctr = old_pend.ctr then
         v := V_PASS;
         if !old_pend.clean then
@@ -306,7 +322,7 @@ begin
       floor[old_pend.slot] := old_pend.ctr;
       mcount := 0;
       if old_st != LOSS then st := SYNC; endif;
-    elsif v = V_MISMATCH | v = V_REPLAY then
+    elsif (v = V_MISMATCH & soh_tag != T_FLAGGED) | v = V_REPLAY then
       if mcount + 1 >= LIMIT then
         if old_st = SYNC then st := HUNT; endif;
         mcount := 0;
@@ -328,11 +344,11 @@ begin
     if k != K_NOHDR then open := open + 1; endif;
     cur.kind := k;
     cur.dead := false;
-    cur.clean := !zz & !(ld & plan_has & ks = plan_slot);
+    cur.clean := !zz & !(ld & plan.has & ks = plan.slot);
     cur.truth := true_cur;
-    if plan_has then
-      cur.slot := plan_slot;
-      cur.ctr := plan_ctr;
+    if plan.has then
+      cur.slot := plan.slot;
+      cur.ctr := plan.ctr;
     else
       clear_smf(cur);
     endif;
@@ -340,13 +356,13 @@ begin
     clear_hdr(hdr_b);
     if k = K_DEC then
       last_valid := true;
-      last_slot := plan_slot;
-      last_ctr := plan_ctr;
+      last_slot := plan.slot;
+      last_ctr := plan.ctr;
     endif;
-    if plan_jump then
+    if plan.jump then
       jump_valid := true;
-      jump_ctr := plan_jump_ctr;
-    elsif plan_follow then
+      jump_ctr := plan.jump_ctr;
+    elsif plan.follow then
       jump_valid := false;
       undefine jump_ctr;
     endif;
@@ -394,10 +410,13 @@ begin
     undefine soh_copy;
   endif;
   if ev = E_TAG1 then
-    soh_tag_ok := tag_ok;
+    soh_tag := tag;
   else
-    undefine soh_tag_ok;
+    undefine soh_tag;
   endif;
+
+  -- the header choice register, from the copies as they now stand
+  hsel := choose(hdr_a, hdr_b);
 end;
 
 -- the engines: a load drops the slot's ready one cycle later
@@ -460,8 +479,9 @@ begin
 end;
 
 -- one cycle with the given inputs, idle or carrying the next word of the SMF
--- Variant 0 is the word as sent, 1 a flagged header copy or a bad tag, and
--- from 2 on a forged clean header copy.
+-- Variant 0 is the word as sent, 1 a flagged header copy or tag byte, and
+-- from 2 on a forged clean header copy. A wrong clean tag needs no variant of
+-- its own, because a forged header already gives a mismatch that counts.
 ruleset word: boolean; kl: 0..2; zz: boolean; hash_now: boolean; variant: 0..1 + 2 * NCTR; txs: slot_t do
   rule "cycle"
     (kl = 0 | nload < NLOAD) & (!zz | nzero < NZERO) & (!hash_now | hash_due) &
@@ -475,6 +495,8 @@ ruleset word: boolean; kl: 0..2; zz: boolean; hash_now: boolean; variant: 0..1 +
   ==>
   var ev: ev_t;
   var copy: hdr_t;
+  var tag: tag_t;
+  var np: plan_t;
   begin
     if word then ev := event_of(next_pos); else ev := E_IDLE; endif;
     if variant = 0 then
@@ -487,13 +509,21 @@ ruleset word: boolean; kl: 0..2; zz: boolean; hash_now: boolean; variant: 0..1 +
       copy.ctr := (variant - 2) % NCTR + 1;
     endif;
     if !(ev = E_HDR14 | ev = E_HDR15) then undefine copy; endif;
+    if ev != E_TAG1 then
+      undefine tag;
+    elsif variant = 0 then
+      tag := T_GOOD;
+    else
+      tag := T_FLAGGED;
+    endif;
     if kl != 0 then nload := nload + 1; endif;
     if variant != 0 then nodd := nodd + 1; endif;
     if zz then nzero := nzero + 1; endif;
     if hash_now then hash_due := false; endif;
     if ev = E_TAG1 then tx_act := txs; endif;
-    step(ev, kl, zz, variant = 0, copy, hash_now);
-    compute_plan();
+    compute_plan(np);
+    step(ev, kl, zz, tag, copy, hash_now);
+    plan := np;
     engines(kl, zz);
     advance(ev);
   end;
@@ -503,10 +533,14 @@ end;
 rule "loss of alignment"
   nloss < NLOSS
 ==>
+var tag: tag_t;
+var np: plan_t;
 begin
   nloss := nloss + 1;
-  step(E_LOSS, 0, false, false, true_next, false);
-  compute_plan();
+  undefine tag;
+  compute_plan(np);
+  step(E_LOSS, 0, false, tag, true_next, false);
+  plan := np;
   hash_due := false;
   next_pos := P_START;
   clear_hdr(true_next);
@@ -551,7 +585,8 @@ begin
   clear_hdr(hdr_b);
   soh_ev := E_IDLE;
   undefine soh_copy;
-  undefine soh_tag_ok;
+  undefine soh_tag;
+  clear_hdr(hsel);
   clear_smf(cur);
   clear_smf(pend);
   hash_ok := false;
@@ -560,13 +595,13 @@ begin
   undefine last_ctr;
   jump_valid := false;
   undefine jump_ctr;
-  plan_has := false;
-  undefine plan_slot;
-  undefine plan_ctr;
-  plan_replay := false;
-  plan_jump := false;
-  plan_follow := false;
-  undefine plan_jump_ctr;
+  plan.has := false;
+  undefine plan.slot;
+  undefine plan.ctr;
+  plan.replay := false;
+  plan.jump := false;
+  plan.follow := false;
+  undefine plan.jump_ctr;
   open := 0;
   for s: slot_t do
     for c: ctr_t do
@@ -578,3 +613,15 @@ end;
 -- every started SMF is judged once: at most the one in progress and the one awaiting its tag are open
 invariant "at most two SMFs without a verdict"
   open <= 2 | (open = 3 & lost_cnt > 0);
+
+-- the header choice register holds what the copies give in the same cycle
+function choice_held(): boolean;
+var c: hdr_t;
+begin
+  c := choose(hdr_a, hdr_b);
+  if hsel.has != c.has then return false; endif;
+  return !c.has | (hsel.slot = c.slot & hsel.ctr = c.ctr);
+end;
+
+invariant "registered header choice equals the choice of the copies"
+  choice_held();

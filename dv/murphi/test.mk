@@ -4,6 +4,9 @@ MURPHI_DIR := dv/murphi
 MURPHI_OUT := $(BUILD)/murphi
 MURPHI_MODELS := kd_assoc_msg kd_assoc_pipe
 
+# checker threads, 0 for every hardware thread
+MURPHI_THREADS ?= 0
+
 .PHONY: $(addprefix murphi-,$(MURPHI_MODELS))
 
 model: $(addprefix murphi-,$(MURPHI_MODELS))
@@ -11,7 +14,7 @@ model: $(addprefix murphi-,$(MURPHI_MODELS))
 # The checker leaves a trace in its log and exits non-zero on any violation.
 $(addprefix murphi-,$(MURPHI_MODELS)): murphi-%: $(MURPHI_DIR)/%.m
 	@mkdir -p $(MURPHI_OUT)
-	rumur $< --output $(MURPHI_OUT)/$*.c
+	rumur $< --threads $(MURPHI_THREADS) --output $(MURPHI_OUT)/$*.c
 	$(CC) -O2 -mcx16 -o $(MURPHI_OUT)/$* $(MURPHI_OUT)/$*.c -lpthread
 	@$(MURPHI_OUT)/$* > $(MURPHI_OUT)/$*.log 2>&1; rc=$$?; \
 	  grep -A2 'error trace for' $(MURPHI_OUT)/$*.log; grep 'rules fired in' $(MURPHI_OUT)/$*.log; \
