@@ -16,6 +16,62 @@ function automatic void clean_run(ref verdict_e v[$], input int n);
   for (int i = 1; i < n - 1; i++) v.push_back(V_PASS);
 endfunction
 
+// cycles of the latest receive load and SMF start at the receiver input
+longint signed rx_load_cycle = -1;
+longint signed rx_start_cycle = -1;
+always @(posedge clk) begin
+  if (key_ld_rx) rx_load_cycle <= cycle;
+  if (rx_in_valid && rx_in_sb[SB_WIDX+:9] == 0 && rx_in_sb[SB_MFAS+:4] == 0) rx_start_cycle <= cycle;
+end
+
+// A receive load timed against the first word of an SMF at the receiver
+// input: offset -1 is the cycle before that word, 0 its own cycle. The feed
+// is held with that word next, then released so the word lands where the
+// offset needs it. Without a key the slot's own key and floor are reloaded.
+task automatic load_rx_at_start(int smf, int offset, bit slot, bit new_key = 0,
+                                logic [255:0] key = '0, longint unsigned ctr = 0);
+  longint unsigned floor_now;
+  do @(posedge clk);
+  while (!(feed_q.size() != 0 && feed_q[0].smf == smf && feed_q[0].sb[SB_WIDX+:9] == 0 &&
+           feed_q[0].sb[SB_MFAS+:4] == 0));
+  rx_hold = 1;
+  @(posedge clk);
+  #0.1;
+  floor_now = slot ? rx_floor1 : rx_floor0;
+  if (offset >= 0) begin
+    rx_hold = 0;
+    repeat (offset) begin
+      @(posedge clk);
+      #0.1;
+    end
+  end
+  if (new_key) begin
+    rx_key[slot] = key;
+    floor_now = ctr;
+  end
+  key_ld_slot = slot;
+  key_ld_key = rx_key[slot];
+  key_ld_ctr = floor_now;
+  key_ld_rx = 1;
+  @(posedge clk);
+  #0.1;
+  key_ld_rx = 0;
+  if (offset < 0) begin
+    repeat (-offset - 1) begin
+      @(posedge clk);
+      #0.1;
+    end
+    rx_hold = 0;
+  end
+
+  // the first word must meet the load exactly as placed
+  repeat (2) @(posedge clk);
+  #0.1;
+  if (rx_start_cycle - rx_load_cycle != -offset)
+    fail($sformatf("SMF %0d: first word %0d cycles after the load, placed %0d", smf,
+                   rx_start_cycle - rx_load_cycle, -offset));
+endtask
+
 task automatic run_test(string name);
   verdict_e want[$];
   case (name)
@@ -363,6 +419,47 @@ task automatic run_test(string name);
       drain();
       if (tx_inj_count != 1) fail("tag insertion not seen on the line");
       want = '{V_PASS, V_MISMATCH, V_PASS, V_PASS};
+      expect_verdicts(want);
+    end
+
+    // The model of the association pipeline lets a key load meet an SMF start
+    // in any cycle. Reloading the active slot two cycles before the first word
+    // of an SMF, one cycle before, in the same cycle and one cycle after must
+    // give that SMF and the one awaiting its verdict no-key, never decrypt
+    // either under the slot being loaded, and let the next SMF pass.
+    "rxload_start": begin
+      rx_pct = 100;
+      start_both(0);
+      frames_to_send = 16 * 15;
+      src_running = 1;
+      load_rx_at_start(3, -2, 0);
+      load_rx_at_start(6, -1, 0);
+      load_rx_at_start(9, 0, 0);
+      load_rx_at_start(12, 1, 0);
+      drain();
+      want = '{V_PASS, V_NOKEY, V_NOKEY, V_PASS, V_NOKEY, V_NOKEY, V_PASS, V_NOKEY, V_NOKEY, V_PASS,
+               V_NOKEY, V_NOKEY, V_PASS};
+      expect_verdicts(want);
+    end
+
+    // The far end switches to slot 1 while our slot 1 holds an old key with a
+    // floor above the far end's counters, so Sync falls back to the prediction
+    // under slot 0. The right key for slot 1 then lands two cycles before the
+    // first word of that SMF, in time for its plan (no-key), or one cycle
+    // before, too late for the plan (a mismatch under slot 0). The next SMF
+    // passes under slot 1 either way.
+    "fallback_early", "fallback_late": begin
+      rx_pct = 100;
+      start_both(0);
+      load_key(0, 1, rand_key(), 64'd1000);
+      load_key(1, 1, rand_key(), 64'd1);
+      frames_to_send = 16 * 7;
+      src_running = 1;
+      wait_frame(16 * 2 + 3);
+      cfg_tx_slot = 1;
+      load_rx_at_start(3, name == "fallback_early" ? -2 : -1, 1, 1, tx_key[1], 64'd0);
+      drain();
+      want = '{V_PASS, V_PASS, name == "fallback_early" ? V_NOKEY : V_MISMATCH, V_PASS, V_PASS};
       expect_verdicts(want);
     end
 
