@@ -3,8 +3,7 @@
 const
   NCTR: 2;          -- counters 1..NCTR
   LIMIT: 2;         -- consecutive failures that return Sync to Hunt
-  NLOAD: 1;         -- key loads in one run
-  NZERO: 1;         -- zeroize events in one run
+  NKEYEV: 1;        -- key loads and zeroize events together in one run
   NLOSS: 1;         -- loss words in one run
   NODD: 1;          -- flagged or forged header copies and bad tags in one run
 
@@ -60,12 +59,10 @@ var
   tx_act: slot_t;
   tx_next: array [slot_t] of next_t;
   true_next: hdr_t;
-  true_cur: hdr_t;
   slot_ready: array [slot_t] of boolean;
   empty: array [slot_t] of boolean;
   hash_due: boolean;
-  nload: 0..NLOAD;
-  nzero: 0..NZERO;
+  nkeyev: 0..NKEYEV;
   nloss: 0..NLOSS;
   nodd: 0..NODD;
 
@@ -345,7 +342,8 @@ begin
     cur.kind := k;
     cur.dead := false;
     cur.clean := !zz & !(ld & plan.has & ks = plan.slot);
-    cur.truth := true_cur;
+    -- the transmitter encrypts this SMF under the header it sent in the one before
+    cur.truth := true_next;
     if plan.has then
       cur.slot := plan.slot;
       cur.ctr := plan.ctr;
@@ -440,7 +438,6 @@ var s: slot_t;
 begin
   switch ev
   case E_START:
-    true_cur := true_next;
     clear_hdr(true_next);
     next_pos := P_TAG0;
   case E_TAG0:
@@ -484,12 +481,13 @@ end;
 -- its own, because a forged header already gives a mismatch that counts.
 ruleset word: boolean; kl: 0..2; zz: boolean; hash_now: boolean; variant: 0..1 + 2 * NCTR; txs: slot_t do
   rule "cycle"
-    (kl = 0 | nload < NLOAD) & (!zz | nzero < NZERO) & (!hash_now | hash_due) &
+    ((kl = 0 & !zz) | (nkeyev < NKEYEV & !(kl != 0 & zz))) &
+    -- The hash lands with the tag word of frame 0. It comes about 80 cycles after the SMF ends, and
+    -- only a loss or a verdict reads it, so fixing its cycle loses no order that matters.
+    (hash_now = (hash_due & word & next_pos = P_TAG0)) &
     (variant = 0 | (word & nodd < NODD)) &
     (variant < 2 | next_pos = P_HDR14 | next_pos = P_HDR15) &
     (variant != 1 | next_pos = P_HDR14 | next_pos = P_HDR15 | next_pos = P_TAG1) &
-    -- the hash arrives within 80 cycles, long before frame 1 of the next SMF
-    !(word & next_pos = P_TAG1 & hash_due) &
     -- the transmitter picks the slot of its next header as frame 1 passes
     (txs = 0 | (word & next_pos = P_TAG1))
   ==>
@@ -516,9 +514,8 @@ ruleset word: boolean; kl: 0..2; zz: boolean; hash_now: boolean; variant: 0..1 +
     else
       tag := T_FLAGGED;
     endif;
-    if kl != 0 then nload := nload + 1; endif;
+    if kl != 0 | zz then nkeyev := nkeyev + 1; endif;
     if variant != 0 then nodd := nodd + 1; endif;
-    if zz then nzero := nzero + 1; endif;
     if hash_now then hash_due := false; endif;
     if ev = E_TAG1 then tx_act := txs; endif;
     compute_plan(np);
@@ -564,14 +561,12 @@ begin
   tx_next[0] := 1;
   tx_next[1] := 1;
   clear_hdr(true_next);
-  clear_hdr(true_cur);
   slot_ready[0] := true;
   slot_ready[1] := true;
   empty[0] := false;
   empty[1] := false;
   hash_due := false;
-  nload := 0;
-  nzero := 0;
+  nkeyev := 0;
   nloss := 0;
   nodd := 0;
   st := HUNT;
