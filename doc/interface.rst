@@ -378,6 +378,15 @@ reads as loading until its keys are ready, and its SMFs get the no-key verdict. 
 machine to Hunt only when it names the slot of the SMF being decrypted or of the next SMF already
 announced. Loading the other slot leaves the SMF in progress untouched.
 
+The decision for an SMF is prepared from the association state two ``clk`` cycles before its first word
+reaches the receive security layer, and only the readiness of the slot it names is checked in the cycle
+of that word. A zeroize, or a load of that slot, that arrives up to and including that cycle makes the
+SMF no-key, so no SMF is ever decrypted under a slot being loaded. The Sync fallback to the prediction
+(a clean header naming a ready other slot whose counter fails the replay rule) sees a load of that other
+slot only two cycles after it. For example, when the right key for the other slot arrives two cycles
+before the first word, the SMF follows its header and gets no-key, but when it arrives one cycle before,
+the SMF is decrypted under the old slot and fails as a mismatch. In both cases the next SMF passes.
+
 .. list-table:: Verdicts
    :header-rows: 1
    :widths: 20 80
