@@ -44,6 +44,10 @@
 #define KD_REG_CNT_LRX_ECC_UNCORR   0x14Cu
 #define KD_REG_CNT_FDEC_ECC_CORR    0x150u
 #define KD_REG_CNT_FDEC_ECC_UNCORR  0x154u
+#define KD_REG_CNT_STX_ECC_CORR     0x158u
+#define KD_REG_CNT_STX_ECC_UNCORR   0x15Cu
+#define KD_REG_CNT_SRX_ECC_CORR     0x160u
+#define KD_REG_CNT_SRX_ECC_UNCORR   0x164u
 #define KD_REG_PRBS_ERR(lane)       (0x180u + 4u * (lane))
 #define KD_REG_TX_CTR0_LO           0x1E0u
 #define KD_REG_TX_CTR0_HI           0x1E4u
@@ -99,6 +103,10 @@
 #define KD_INJ_LRX_ECC_DOUBLE  (1u << 4)
 #define KD_INJ_FDEC_ECC_SINGLE (1u << 5)
 #define KD_INJ_FDEC_ECC_DOUBLE (1u << 6)
+#define KD_INJ_STX_ECC_SINGLE  (1u << 7)
+#define KD_INJ_STX_ECC_DOUBLE  (1u << 8)
+#define KD_INJ_SRX_ECC_SINGLE  (1u << 9)
+#define KD_INJ_SRX_ECC_DOUBLE  (1u << 10)
 
 /* STATUS */
 #define KD_ST_LANE_ALIGN       (1u << 0)
@@ -152,6 +160,10 @@
 #define KD_AL_LRX_ECC_DOUBLE   (1u << 21)
 #define KD_AL_FDEC_ECC_SINGLE  (1u << 22)
 #define KD_AL_FDEC_ECC_DOUBLE  (1u << 23)
-#define KD_AL_ALL              0x00FFFFFFu
+#define KD_AL_STX_ECC_SINGLE   (1u << 24)
+#define KD_AL_STX_ECC_DOUBLE   (1u << 25)
+#define KD_AL_SRX_ECC_SINGLE   (1u << 26)
+#define KD_AL_SRX_ECC_DOUBLE   (1u << 27)
+#define KD_AL_ALL              0x0FFFFFFFu
 
 #endif

@@ -60,7 +60,11 @@ localparam KD_INJ_LRX_ECC_SINGLE = 3;
 localparam KD_INJ_LRX_ECC_DOUBLE = 4;
 localparam KD_INJ_FDEC_ECC_SINGLE = 5;
 localparam KD_INJ_FDEC_ECC_DOUBLE = 6;
-localparam KD_INJ_W = 7;
+localparam KD_INJ_STX_ECC_SINGLE = 7;
+localparam KD_INJ_STX_ECC_DOUBLE = 8;
+localparam KD_INJ_SRX_ECC_SINGLE = 9;
+localparam KD_INJ_SRX_ECC_DOUBLE = 10;
+localparam KD_INJ_W = 11;
 
 // STATUS fields
 localparam KD_ST_LANE_ALIGN = 0;
@@ -111,9 +115,13 @@ localparam KD_AL_LRX_ECC_SINGLE = 20;
 localparam KD_AL_LRX_ECC_DOUBLE = 21;
 localparam KD_AL_FDEC_ECC_SINGLE = 22;
 localparam KD_AL_FDEC_ECC_DOUBLE = 23;
+localparam KD_AL_STX_ECC_SINGLE = 24;
+localparam KD_AL_STX_ECC_DOUBLE = 25;
+localparam KD_AL_SRX_ECC_SINGLE = 26;
+localparam KD_AL_SRX_ECC_DOUBLE = 27;
 localparam KD_AL_DEFECTS = 10;
 localparam KD_AL_EVENTS = 14;
-localparam KD_AL_W = 24;
+localparam KD_AL_W = 28;
 
 // event counter index, offset = KD_REG_CNT_BASE + 4 * index
 localparam KD_CNT_FEC_CORR = 0;
@@ -138,7 +146,11 @@ localparam KD_CNT_LRX_ECC_CORR = 18;
 localparam KD_CNT_LRX_ECC_UNCORR = 19;
 localparam KD_CNT_FDEC_ECC_CORR = 20;
 localparam KD_CNT_FDEC_ECC_UNCORR = 21;
-localparam KD_CNT_NUM = 22;
+localparam KD_CNT_STX_ECC_CORR = 22;
+localparam KD_CNT_STX_ECC_UNCORR = 23;
+localparam KD_CNT_SRX_ECC_CORR = 24;
+localparam KD_CNT_SRX_ECC_UNCORR = 25;
+localparam KD_CNT_NUM = 26;
 localparam KD_CNT_W = 32;
 
 // 64-bit values, offset = KD_REG_VAL_BASE + 8 * index (low word first)
