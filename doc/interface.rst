@@ -365,7 +365,8 @@ slot.
 In Sync a header for the same slot whose counter is not above the last one used is refused as a replay,
 and the prediction is kept. The configured number of consecutive failed verdicts (3 after reset)
 returns the machine to Hunt, and the count then restarts at zero. Mismatches and replays count toward
-it. A mismatch caused by a tag byte in an uncorrectable codeword does not. The SMF already being
+it. A mismatch caused by a tag byte in an uncorrectable codeword or by an uncorrectable error in the
+receive delay buffer does not, because it blames the line or the memory. The SMF already being
 decrypted then finishes and gets its verdict, and a pass returns the machine to Sync. The receive
 active slot reported in the status is the slot of the last decrypted SMF.
 
@@ -387,7 +388,8 @@ announced. Loading the other slot leaves the SMF in progress untouched.
    * - Pass
      - The received tag equals the computed tag
    * - Mismatch
-     - The tags differ, or a received tag byte sits in an uncorrectable codeword
+     - The tags differ, a received tag byte sits in an uncorrectable codeword, or a word of the SMF
+       had an uncorrectable error in the receive delay buffer
    * - Replay
      - The header named a counter that the replay rule refuses
    * - No key
@@ -402,6 +404,61 @@ from the frame after a failed verdict up to the frame that carries the next pass
 For example, a forged header with a high counter accepted in Hunt costs two SMFs. The forged SMF fails
 as a mismatch, the next genuine header is refused as a replay because its counter is below that of the
 forged SMF still awaiting its verdict, and passes resume with the third SMF.
+
+Security delay buffers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each direction holds every word for the AES latency while its keystream is computed, so a word leaves
+the security layer exactly 18 cycles after it entered, valid or not. The word and its sideband are kept
+in a 16-entry circular buffer behind the RAM wrapper, written on every cycle and read 14 cycles later.
+Each entry holds the word as five SECDED (72,64) groups, group ``g`` covering bytes ``8g`` to ``8g + 7``,
+and the 70-bit sideband as one (78,70) group. Only the valid bit and the word's treatment (encrypt,
+decrypt, LCK, kill) stay in flops, because they can change while the word waits.
+
+A single error in any group is corrected, and the word leaves as if nothing had happened. A word read
+with an uncorrectable error in at least one group is never delivered as good:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Direction
+     - Word with an uncorrectable error
+   * - Transmit
+     - Leaves as ODU-LCK whatever the mode (payload and ODU overhead 55). The security overhead
+       bytes are generated as usual. The GHASH of the SMF it belongs to is abandoned, so that SMF's tag
+       is sent as zero and the far end fails it as a mismatch. The rest of the SMF is still encrypted
+       with its own keystream, and the next SMF is not affected
+   * - Receive
+     - Leaves with the payload and ODU overhead all ones (the ODU-AIS pattern) and the security
+       overhead zero, whatever the mode. The SMF it belongs to fails its verdict as a mismatch, whether
+       its tag matches or not, and the failure action follows as for any failed verdict
+       (ODU-AIS from the frame after the verdict up to the next pass, when enabled)
+
+In both directions a word 0 with an uncorrectable error also leaves with the FAS (F6 F6 F6 28 28 28),
+the MFAS of its sideband and zero in row 1, columns 8-14, and its FEC area is left as read, because
+the encoder or the client side overwrites it. An SMF is the one whose word 0 of frame 0 last left the
+buffer. When the sideband group itself is uncorrectable, the word's position is taken as the next
+one after the previous valid word (word index plus one, wrapping from 407 to 0 with the MFAS plus one),
+its alignment and break bits are copied from that word and all its bytes are flagged as bad.
+
+A word that counts a single error in any group raises ``ev_ecc_corr`` once, and a word with an
+uncorrectable error in any group raises ``ev_ecc_uncorr`` once (a word can raise both). These feed the
+counters ``CNT_STX_ECC_CORR``, ``CNT_STX_ECC_UNCORR``, ``CNT_SRX_ECC_CORR`` and ``CNT_SRX_ECC_UNCORR``
+and the sticky alarms of the same names. Only valid words are checked and counted, and the buffer is
+not cleared by a reset, so its first reads after reset, which are of words never marked valid, count
+nothing.
+
+The ``INJECT`` bits ``STX_ECC_SINGLE`` and ``SRX_ECC_SINGLE`` invert bit 7 of byte 0 of the next
+valid word written into that direction's buffer, and the ``_DOUBLE`` bits invert bits 7 and 6 of byte
+0. The error sits in data group 0, so injection reaches the class of the word it lands on: the FAS in
+word 0, the security overhead in word 102 and the payload in words 1 to 94 of each row. For example a
+double injection on transmit that lands on word 102 of frame 3 sends that word as ODU-LCK with its
+security overhead intact, sends zero as the tag of the SMF in progress, and adds one to
+``CNT_STX_ECC_UNCORR``. The same injection on receive delivers that word as all ones, fails the SMF
+of frame 3, adds one to ``CNT_SRX_ECC_UNCORR`` and one to ``CNT_VERD_MISMATCH``, and leaves the
+mismatch limit count unchanged. Both bits of one direction written together act as a double error. An
+injection waits for the next valid word as long as it takes, and a datapath reset drops it.
 
 Overhead processing and consequent actions
 ------------------------------------------

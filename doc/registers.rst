@@ -114,7 +114,7 @@ Register map
      - RW
      - 0x00000000
      - Interrupt enable, one bit per ``ALARM`` bit
-   * - 0x100-0x154
+   * - 0x100-0x164
      - ``CNT_*``
      - RO
      - 0
@@ -243,12 +243,24 @@ and each bit set gives one pulse to its unit, all in the same ``clk`` cycle.
    * - 6
      - ``FDEC_ECC_DOUBLE``
      - One double-bit error in a decoder row buffer word
+   * - 7
+     - ``STX_ECC_SINGLE``
+     - One single-bit error in the next valid word of the transmit security delay buffer
+   * - 8
+     - ``STX_ECC_DOUBLE``
+     - One double-bit error in the next valid word of the transmit security delay buffer
+   * - 9
+     - ``SRX_ECC_SINGLE``
+     - One single-bit error in the next valid word of the receive security delay buffer
+   * - 10
+     - ``SRX_ECC_DOUBLE``
+     - One double-bit error in the next valid word of the receive security delay buffer
 
 A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect when:
 
 - ``CMD_BUSY`` is set (the previous command is still in flight)
 - ``DP_READY`` is clear (the datapath is in reset or has just left it)
-- ``CMD`` has none or more than one of bits 3:0 set, or ``INJECT`` is zero in bits 6:0
+- ``CMD`` has none or more than one of bits 3:0 set, or ``INJECT`` is zero in bits 10:0
 - a transmit key load names the slot shown in ``TX_SLOT_ACTIVE`` while that slot is ready (an empty
   active slot, after zeroize or a datapath reset, can be loaded)
 - a key load names a direction whose ``TX_KEY_BUSY`` or ``RX_KEY_BUSY`` is set
@@ -437,6 +449,18 @@ cycle apart set the bit even when the first was just cleared. ``irq`` is registe
    * - 23
      - ``FDEC_ECC_DOUBLE``
      - Uncorrectable error in the decoder row buffer
+   * - 24
+     - ``STX_ECC_SINGLE``
+     - Corrected error in the transmit security delay buffer
+   * - 25
+     - ``STX_ECC_DOUBLE``
+     - Uncorrectable error in the transmit security delay buffer
+   * - 26
+     - ``SRX_ECC_SINGLE``
+     - Corrected error in the receive security delay buffer
+   * - 27
+     - ``SRX_ECC_DOUBLE``
+     - Uncorrectable error in the receive security delay buffer
 
 Counters and the snapshot bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -520,6 +544,18 @@ bank holds its contents until the next snapshot. Read it once ``CMD_BUSY`` is cl
    * - 0x154
      - ``CNT_FDEC_ECC_UNCORR``
      - Uncorrectable decoder row buffer words
+   * - 0x158
+     - ``CNT_STX_ECC_CORR``
+     - Corrected transmit security delay buffer words
+   * - 0x15C
+     - ``CNT_STX_ECC_UNCORR``
+     - Uncorrectable transmit security delay buffer words
+   * - 0x160
+     - ``CNT_SRX_ECC_CORR``
+     - Corrected receive security delay buffer words
+   * - 0x164
+     - ``CNT_SRX_ECC_UNCORR``
+     - Uncorrectable receive security delay buffer words
    * - 0x1E0, 0x1E4
      - ``TX_CTR0_LO``, ``TX_CTR0_HI``
      - Next counter of transmit slot 0
