@@ -2,7 +2,7 @@
 `timescale 1ns / 1ps
 module tb_mgt;
 
-  localparam COUNTERS = 22;
+  localparam COUNTERS = 26;
   localparam PRBS_LANES = 20;
   localparam ALL_COUNTERS = COUNTERS + PRBS_LANES;
 
@@ -115,13 +115,13 @@ module tb_mgt;
   wire [255:0] key_ld_key;
   wire [ 63:0] key_ld_ctr;
   wire         zeroize;
-  wire [  6:0] inj;
+  wire [ 10:0] inj;
 
   reg  [ 19:0] st_lane_lock = '0;
   reg  [ 19:0] st_bits = 20'h1;
   reg  [ 63:0] val                [           4];
   reg  [  7:0] inc                [ALL_COUNTERS];
-  reg  [ 13:0] ev_alarm = '0;
+  reg  [ 17:0] ev_alarm = '0;
 
   // alarm event k also drives the counter of the same event
   wire [  7:0] inc_eff            [ALL_COUNTERS];
@@ -134,7 +134,9 @@ module tb_mgt;
                                       (gi == 8 && ev_alarm[6]) || (gi == 9 && ev_alarm[7]) ||
                                       (gi == 10 && ev_alarm[8]) || (gi == 12 && ev_alarm[9]) ||
                                       (gi == 18 && ev_alarm[10]) || (gi == 19 && ev_alarm[11]) ||
-                                      (gi == 20 && ev_alarm[12]) || (gi == 21 && ev_alarm[13]));
+                                      (gi == 20 && ev_alarm[12]) || (gi == 21 && ev_alarm[13]) ||
+                                      (gi == 22 && ev_alarm[14]) || (gi == 23 && ev_alarm[15]) ||
+                                      (gi == 24 && ev_alarm[16]) || (gi == 25 && ev_alarm[17]));
     end
   endgenerate
 
@@ -189,6 +191,10 @@ module tb_mgt;
       .inj_lrx_ecc_double (inj[4]),
       .inj_fdec_ecc_single(inj[5]),
       .inj_fdec_ecc_double(inj[6]),
+      .inj_stx_ecc_single (inj[7]),
+      .inj_stx_ecc_double (inj[8]),
+      .inj_srx_ecc_single (inj[9]),
+      .inj_srx_ecc_double (inj[10]),
       .st_lane_lock       (st_lane_lock),
       .st_lane_align      (st_bits[0]),
       .st_oof             (st_bits[1]),
@@ -233,6 +239,10 @@ module tb_mgt;
       .ev_lrx_ecc_uncorr  (inc_eff[19][0]),
       .ev_fdec_ecc_corr   (inc_eff[20][0]),
       .ev_fdec_ecc_uncorr (inc_eff[21][0]),
+      .ev_stx_ecc_corr    (inc_eff[22][0]),
+      .ev_stx_ecc_uncorr  (inc_eff[23][0]),
+      .ev_srx_ecc_corr    (inc_eff[24][0]),
+      .ev_srx_ecc_uncorr  (inc_eff[25][0]),
       .ev_prbs_err        (prbs_flat)
   );
 
@@ -387,7 +397,7 @@ module tb_mgt;
       R_MISMATCH: m_mismatch = data & 32'hF;
       R_TX_AID: m_tx_aid = data;
       R_RX_AID: m_rx_aid = data;
-      R_IRQ_EN: m_irq_en = data & 32'hFF_FFFF;
+      R_IRQ_EN: m_irq_en = data & 32'hFFF_FFFF;
       R_LOAD_CTR_LO: m_load_ctr[31:0] = data;
       R_LOAD_CTR_HI: m_load_ctr[63:32] = data;
       default: ;
@@ -424,7 +434,7 @@ module tb_mgt;
 
   // counters whose events also set alarms
   function automatic bit sets_alarm(input int k);
-    return (k >= 7 && k <= 10) || (k >= 12 && k <= 21);
+    return (k >= 7 && k <= 10) || (k >= 12 && k <= 25);
   endfunction
 
   function automatic logic [7:0] inc_max(input int k);
@@ -475,8 +485,8 @@ module tb_mgt;
   } load_t;
   load_t loads[$];
   int zeroizes = 0;
-  int inj_pulses[7];
-  logic [6:0] inj_last = 0;
+  int inj_pulses[11];
+  logic [10:0] inj_last = 0;
   logic prev_tx = 0, prev_rx = 0;
   logic [255:0] prev_key;
   logic [63:0] prev_ctr;
@@ -515,14 +525,14 @@ module tb_mgt;
       prev_ctr  = key_ld_ctr;
       prev_slot = key_ld_slot;
       if (zeroize) zeroizes++;
-      for (int b = 0; b < 7; b++) inj_pulses[b] += inj[b];
+      for (int b = 0; b < 11; b++) inj_pulses[b] += inj[b];
       if (inj != 0) inj_last = inj;
     end
 
   // deliveries of each alarm event into pclk
-  int deliveries[14];
+  int deliveries[18];
   generate
-    for (gi = 0; gi < 14; gi++) begin : g_deliv
+    for (gi = 0; gi < 18; gi++) begin : g_deliv
       always @(posedge pclk) if (dut.g_event_sync[gi].u_sync.dst_event) deliveries[gi]++;
     end
   endgenerate
@@ -676,7 +686,7 @@ module tb_mgt;
     wr(R_CMD, 32'h0, 1);
     wr(R_CMD, CMD_SNAPSHOT | CMD_ZEROIZE, 1);
     wr(R_INJECT, 32'h0, 1);
-    wr(R_INJECT, 32'hFFFF_FF80, 1);
+    wr(R_INJECT, 32'hFFFF_F800, 1);
     check_all_regs("after refusals");
   endtask
 
@@ -780,14 +790,14 @@ module tb_mgt;
     check(loads.size() == n + 1 && !loads[n].rx && loads[n].slot, "empty active transmit slot not loaded");
 
     // error insertion, all requested lines in one cycle
-    for (int b = 0; b < 7; b++) inj_pulses[b] = 0;
-    wr(R_INJECT, 32'h55);
+    for (int b = 0; b < 11; b++) inj_pulses[b] = 0;
+    wr(R_INJECT, 32'h555);
     wait_idle("inject");
-    wr(R_INJECT, 32'h2A);
+    wr(R_INJECT, 32'h2AA);
     wait_idle("inject");
-    for (int b = 0; b < 7; b++)
+    for (int b = 0; b < 11; b++)
       check(inj_pulses[b] == 1, $sformatf("injection line %0d pulsed %0d times", b, inj_pulses[b]));
-    check(inj_last == 7'h2A, "injection lines not pulsed together");
+    check(inj_last == 11'h2AA, "injection lines not pulsed together");
   endtask
 
   task automatic test_snapshots();
@@ -853,7 +863,7 @@ module tb_mgt;
     int delivered;
     st_bits = 20'h1;
     repeat (6) @(posedge pclk);
-    wr(R_ALARM, 32'hFF_FFFF);
+    wr(R_ALARM, 32'hFFF_FFFF);
     m_alarm = 0;
     rd_check(R_ALARM, 0);
 
@@ -891,6 +901,17 @@ module tb_mgt;
     rd_check(R_ALARM, m_alarm);
     wr(R_ALARM, m_alarm);
     m_alarm = 0;
+
+    // the four security delay buffer events, each on its own bit
+    for (int k = 14; k < 18; k++) begin
+      pulse_event(k, 0);
+      repeat (12) @(posedge pclk);
+      m_alarm[10+k] = 1;
+      rd_check(R_ALARM, m_alarm);
+      wr(R_ALARM, 32'h1 << (10 + k));
+      m_alarm[10+k] = 0;
+      rd_check(R_ALARM, m_alarm);
+    end
 
     // a defect bit cannot be cleared while the defect lasts
     wr_cfg(R_IRQ_EN, 32'h1 << AL_LOF);
@@ -962,7 +983,7 @@ module tb_mgt;
     snapshot(CMD_SNAPSHOT, zero_base, row, "snapshot after datapath reset");
     traffic = 0;
     wr_cfg(R_IRQ_EN, 0);
-    wr(R_ALARM, 32'hFF_FFFF);
+    wr(R_ALARM, 32'hFFF_FFFF);
     m_alarm = 0;
   endtask
 

@@ -120,7 +120,7 @@ localparam KD_AL_STX_ECC_DOUBLE = 25;
 localparam KD_AL_SRX_ECC_SINGLE = 26;
 localparam KD_AL_SRX_ECC_DOUBLE = 27;
 localparam KD_AL_DEFECTS = 10;
-localparam KD_AL_EVENTS = 14;
+localparam KD_AL_EVENTS = 18;
 localparam KD_AL_W = 28;
 
 // event counter index, offset = KD_REG_CNT_BASE + 4 * index

@@ -49,6 +49,10 @@ module kd_mgt (
     output wire         inj_lrx_ecc_double,
     output wire         inj_fdec_ecc_single,
     output wire         inj_fdec_ecc_double,
+    output wire         inj_stx_ecc_single,
+    output wire         inj_stx_ecc_double,
+    output wire         inj_srx_ecc_single,
+    output wire         inj_srx_ecc_double,
     // status
     input  wire [ 19:0] st_lane_lock,
     input  wire         st_lane_align,
@@ -95,6 +99,10 @@ module kd_mgt (
     input  wire         ev_lrx_ecc_uncorr,
     input  wire         ev_fdec_ecc_corr,
     input  wire         ev_fdec_ecc_uncorr,
+    input  wire         ev_stx_ecc_corr,
+    input  wire         ev_stx_ecc_uncorr,
+    input  wire         ev_srx_ecc_corr,
+    input  wire         ev_srx_ecc_uncorr,
     input  wire [ 99:0] ev_prbs_err
 );
 
@@ -153,7 +161,11 @@ module kd_mgt (
   );
 
   // alarm events into pclk
-  wire [13:0] mgt_events_c = {
+  wire [17:0] mgt_events_c = {
+    ev_srx_ecc_uncorr,
+    ev_srx_ecc_corr,
+    ev_stx_ecc_uncorr,
+    ev_stx_ecc_corr,
     ev_fdec_ecc_uncorr,
     ev_fdec_ecc_corr,
     ev_lrx_ecc_uncorr,
@@ -169,11 +181,11 @@ module kd_mgt (
     ev_lane_slip,
     ev_skew_err
   };
-  wire [13:0] mgt_events_p;
+  wire [17:0] mgt_events_p;
 
   genvar ev;
   generate
-    for (ev = 0; ev < 14; ev = ev + 1) begin : g_event_sync
+    for (ev = 0; ev < 18; ev = ev + 1) begin : g_event_sync
       kd_sync_event u_sync (
           .src_clk  (clk),
           .src_rst_n(rst_n),
@@ -198,11 +210,11 @@ module kd_mgt (
   wire         mgt_cmd_ack_c;
   wire         mgt_cmd_ack_p;
   wire [  4:0] mgt_cmd_op;
-  wire [  6:0] mgt_cmd_inj;
+  wire [ 10:0] mgt_cmd_inj;
   wire         mgt_cmd_slot;
   wire [255:0] mgt_cmd_key;
   wire [ 63:0] mgt_cmd_ctr;
-  wire [  6:0] mgt_inj;
+  wire [ 10:0] mgt_inj;
   wire         mgt_snap;
   wire         mgt_snap_clear;
   wire [  5:0] mgt_bank_sel;
@@ -308,6 +320,10 @@ module kd_mgt (
   assign inj_lrx_ecc_double  = mgt_inj[KD_INJ_LRX_ECC_DOUBLE];
   assign inj_fdec_ecc_single = mgt_inj[KD_INJ_FDEC_ECC_SINGLE];
   assign inj_fdec_ecc_double = mgt_inj[KD_INJ_FDEC_ECC_DOUBLE];
+  assign inj_stx_ecc_single  = mgt_inj[KD_INJ_STX_ECC_SINGLE];
+  assign inj_stx_ecc_double  = mgt_inj[KD_INJ_STX_ECC_DOUBLE];
+  assign inj_srx_ecc_single  = mgt_inj[KD_INJ_SRX_ECC_SINGLE];
+  assign inj_srx_ecc_double  = mgt_inj[KD_INJ_SRX_ECC_DOUBLE];
 
   kd_mgt_cnt u_cnt (
       .clk               (clk),
@@ -336,6 +352,10 @@ module kd_mgt (
       .ev_lrx_ecc_uncorr (ev_lrx_ecc_uncorr),
       .ev_fdec_ecc_corr  (ev_fdec_ecc_corr),
       .ev_fdec_ecc_uncorr(ev_fdec_ecc_uncorr),
+      .ev_stx_ecc_corr   (ev_stx_ecc_corr),
+      .ev_stx_ecc_uncorr (ev_stx_ecc_uncorr),
+      .ev_srx_ecc_corr   (ev_srx_ecc_corr),
+      .ev_srx_ecc_uncorr (ev_srx_ecc_uncorr),
       .ev_prbs_err       (ev_prbs_err),
       .val_tx_ctr0       (val_tx_ctr0),
       .val_tx_ctr1       (val_tx_ctr1),

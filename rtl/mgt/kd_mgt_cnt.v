@@ -29,6 +29,10 @@ module kd_mgt_cnt (
     input  wire        ev_lrx_ecc_uncorr,
     input  wire        ev_fdec_ecc_corr,
     input  wire        ev_fdec_ecc_uncorr,
+    input  wire        ev_stx_ecc_corr,
+    input  wire        ev_stx_ecc_uncorr,
+    input  wire        ev_srx_ecc_corr,
+    input  wire        ev_srx_ecc_uncorr,
     input  wire [99:0] ev_prbs_err,
     input  wire [63:0] val_tx_ctr0,
     input  wire [63:0] val_tx_ctr1,
@@ -72,6 +76,10 @@ module kd_mgt_cnt (
   assign inc_in[INC_W*KD_CNT_LRX_ECC_UNCORR+:INC_W] = {7'd0, ev_lrx_ecc_uncorr};
   assign inc_in[INC_W*KD_CNT_FDEC_ECC_CORR+:INC_W] = {7'd0, ev_fdec_ecc_corr};
   assign inc_in[INC_W*KD_CNT_FDEC_ECC_UNCORR+:INC_W] = {7'd0, ev_fdec_ecc_uncorr};
+  assign inc_in[INC_W*KD_CNT_STX_ECC_CORR+:INC_W] = {7'd0, ev_stx_ecc_corr};
+  assign inc_in[INC_W*KD_CNT_STX_ECC_UNCORR+:INC_W] = {7'd0, ev_stx_ecc_uncorr};
+  assign inc_in[INC_W*KD_CNT_SRX_ECC_CORR+:INC_W] = {7'd0, ev_srx_ecc_corr};
+  assign inc_in[INC_W*KD_CNT_SRX_ECC_UNCORR+:INC_W] = {7'd0, ev_srx_ecc_uncorr};
 
   genvar lane;
   generate

@@ -12,7 +12,7 @@ module kd_mgt_dp (
     input  wire         cmd_req,
     output reg          cmd_ack,
     input  wire [  4:0] cmd_op,
-    input  wire [  6:0] cmd_inj,
+    input  wire [ 10:0] cmd_inj,
     input  wire         cmd_slot,
     input  wire [255:0] cmd_key,
     input  wire [ 63:0] cmd_ctr,
@@ -41,7 +41,7 @@ module kd_mgt_dp (
     output reg  [255:0] key_ld_key,
     output reg  [ 63:0] key_ld_ctr,
     output reg          zeroize,
-    output reg  [  6:0] inj
+    output reg  [ 10:0] inj
 );
 
   `include "kd_regs.vh"
@@ -111,23 +111,23 @@ module kd_mgt_dp (
 
   // command pulses, one cycle each, a cycle after the command is taken
   reg [4:0] op_s1;
-  reg [6:0] inj_s1;
+  reg [10:0] inj_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_ack    <= 1'b0;
       op_s1      <= 5'd0;
-      inj_s1     <= 7'd0;
+      inj_s1     <= 11'd0;
       snap       <= 1'b0;
       snap_clear <= 1'b0;
       key_ld_tx  <= 1'b0;
       key_ld_rx  <= 1'b0;
       zeroize    <= 1'b0;
-      inj        <= 7'd0;
+      inj        <= 11'd0;
     end else begin
       cmd_ack    <= cmd_req;
       op_s1      <= cmd_take ? cmd_op : 5'd0;
-      inj_s1     <= cmd_take ? cmd_inj : 7'd0;
+      inj_s1     <= cmd_take ? cmd_inj : 11'd0;
       snap       <= op_s1[OP_SNAP];
       snap_clear <= op_s1[OP_SNAP_CLEAR];
       key_ld_tx  <= op_s1[OP_LOAD_TX];

@@ -20,7 +20,7 @@ module kd_mgt_regs (
     input  wire         dp_ready,
     input  wire [ 19:0] dp_status,
     input  wire [ 19:0] dp_lane_lock,
-    input  wire [ 13:0] dp_events,
+    input  wire [ 17:0] dp_events,
     // snapshot bank read port
     output reg  [  5:0] bank_sel,
     input  wire [ 31:0] bank_rdata,
@@ -33,7 +33,7 @@ module kd_mgt_regs (
     output reg          cmd_req,
     input  wire         cmd_ack,
     output reg  [  4:0] cmd_op,
-    output reg  [  6:0] cmd_inj,
+    output reg  [ 10:0] cmd_inj,
     output reg          cmd_slot,
     output reg  [255:0] cmd_key,
     output reg  [ 63:0] cmd_ctr
@@ -64,8 +64,8 @@ module kd_mgt_regs (
   reg [255:0] key_q;
   reg [7:0] key_staged_q;
   reg [63:0] load_ctr_q;
-  reg [23:0] alarm_q;
-  reg [23:0] irq_en_q;
+  reg [KD_AL_W-1:0] alarm_q;
+  reg [KD_AL_W-1:0] irq_en_q;
   reg cfg_pending_q;
 
   // access decode
@@ -91,7 +91,7 @@ module kd_mgt_regs (
   wire sel_lane_lock = aligned && (paddr == KD_REG_LANE_LOCK);
   wire sel_alarm = aligned && (paddr == KD_REG_ALARM);
   wire sel_irq_en = aligned && (paddr == KD_REG_IRQ_EN);
-  wire sel_cnt = aligned && (word >= 10'd64) && (word < 10'd86);
+  wire sel_cnt = aligned && (word >= 10'd64) && (word < 10'd64 + KD_CNT_NUM[9:0]);
   wire sel_prbs = aligned && (word >= 10'd96) && (word < 10'd116);
   wire sel_val = aligned && (word >= 10'd120) && (word < 10'd128);
   wire sel_bank = sel_cnt || sel_prbs || sel_val;
@@ -103,15 +103,15 @@ module kd_mgt_regs (
   wire         sel_writable = sel_config || sel_cmd || sel_inject || sel_key || sel_ctr_lo ||
                               sel_ctr_hi || sel_alarm || sel_irq_en;
 
-  // bank row: counters 0-21, PRBS 22-41, value words 42-49
+  // bank row: counters 0-25, PRBS 26-45, value words 46-53
   always @* begin
     bank_sel = 6'd0;
     if (sel_cnt) begin
       bank_sel = word[5:0];
     end else if (sel_prbs) begin
-      bank_sel = {1'b0, word[4:0]} + 6'd22;
+      bank_sel = {1'b0, word[4:0]} + KD_CNT_NUM[5:0];
     end else if (sel_val) begin
-      bank_sel = {3'b000, word[2:0]} + 6'd42;
+      bank_sel = {3'b000, word[2:0]} + KD_CNT_NUM[5:0] + 6'd20;
     end
   end
 
@@ -174,8 +174,8 @@ module kd_mgt_regs (
         sel_ctr_hi:    prdata = load_ctr_q[63:32];
         sel_status:    prdata = status_word;
         sel_lane_lock: prdata = {12'd0, dp_lane_lock & {20{dp_ready}}};
-        sel_alarm:     prdata = {8'd0, alarm_q};
-        sel_irq_en:    prdata = {8'd0, irq_en_q};
+        sel_alarm:     prdata = {{(32 - KD_AL_W) {1'b0}}, alarm_q};
+        sel_irq_en:    prdata = {{(32 - KD_AL_W) {1'b0}}, irq_en_q};
         sel_bank:      prdata = bank_rdata;
         default:       prdata = 32'd0;
       endcase
@@ -191,7 +191,7 @@ module kd_mgt_regs (
       mismatch_q <= KD_MISMATCH_RESET[3:0];
       tx_aid_q   <= 32'd0;
       rx_aid_q   <= 32'd0;
-      irq_en_q   <= 24'd0;
+      irq_en_q   <= {KD_AL_W{1'b0}};
     end else if (wr_ok) begin
       if (sel_ctrl) ctrl_q <= pwdata[8:0] & KD_CTRL_MASK[8:0];
       if (sel_lof) lof_thr_q <= pwdata;
@@ -199,7 +199,7 @@ module kd_mgt_regs (
       if (sel_mismatch) mismatch_q <= pwdata[3:0];
       if (sel_tx_aid) tx_aid_q <= pwdata;
       if (sel_rx_aid) rx_aid_q <= pwdata;
-      if (sel_irq_en) irq_en_q <= pwdata[23:0];
+      if (sel_irq_en) irq_en_q <= pwdata[KD_AL_W-1:0];
     end
   end
 
@@ -230,7 +230,7 @@ module kd_mgt_regs (
     if (!presetn) begin
       cmd_req  <= 1'b0;
       cmd_op   <= 5'd0;
-      cmd_inj  <= 7'd0;
+      cmd_inj  <= {KD_INJ_W{1'b0}};
       cmd_slot <= 1'b0;
       cmd_key  <= 256'd0;
       cmd_ctr  <= 64'd0;
@@ -245,7 +245,7 @@ module kd_mgt_regs (
       cmd_op[OP_LOAD_TX]    <= pwdata[KD_CMD_KEY_LOAD] && !cmd_dir_rx;
       cmd_op[OP_LOAD_RX]    <= pwdata[KD_CMD_KEY_LOAD] && cmd_dir_rx;
       cmd_op[OP_ZEROIZE]    <= pwdata[KD_CMD_ZEROIZE];
-      cmd_inj               <= 7'd0;
+      cmd_inj               <= {KD_INJ_W{1'b0}};
       cmd_slot              <= cmd_load_slot;
       if (pwdata[KD_CMD_KEY_LOAD]) begin
         cmd_key <= key_q;
@@ -303,12 +303,12 @@ module kd_mgt_regs (
     dp_status[KD_ST_OOF],
     !dp_status[KD_ST_LANE_ALIGN]
   };
-  wire [23:0] alarm_set = {dp_events, defects & {10{dp_ready}}};
-  wire [23:0] alarm_clear = (wr_ok && sel_alarm) ? pwdata[23:0] : 24'd0;
+  wire [KD_AL_W-1:0] alarm_set = {dp_events, defects & {KD_AL_DEFECTS{dp_ready}}};
+  wire [KD_AL_W-1:0] alarm_clear = (wr_ok && sel_alarm) ? pwdata[KD_AL_W-1:0] : {KD_AL_W{1'b0}};
 
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
-      alarm_q <= 24'd0;
+      alarm_q <= {KD_AL_W{1'b0}};
       irq     <= 1'b0;
     end else begin
       alarm_q <= (alarm_q & ~alarm_clear) | alarm_set;

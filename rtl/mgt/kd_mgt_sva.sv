@@ -14,7 +14,7 @@ module kd_mgt_sva (
     input logic         cmd_req,
     input logic         cmd_ack,
     input logic [  4:0] cmd_op,
-    input logic [  6:0] cmd_inj,
+    input logic [ 10:0] cmd_inj,
     input logic         cmd_slot,
     input logic [255:0] cmd_key,
     input logic [ 63:0] cmd_ctr,
@@ -24,9 +24,9 @@ module kd_mgt_sva (
     input logic [255:0] key_ld_key,
     input logic [ 63:0] key_ld_ctr,
     input logic         zeroize,
-    input logic [ 23:0] alarm,
-    input logic [ 23:0] alarm_set,
-    input logic [ 23:0] irq_en,
+    input logic [ 27:0] alarm,
+    input logic [ 27:0] alarm_set,
+    input logic [ 27:0] irq_en,
     input logic         irq
 );
 
@@ -45,10 +45,10 @@ module kd_mgt_sva (
   assert property (@(posedge pclk) disable iff (!presetn) $rose(cfg_req) |-> !cfg_ack);
 
   // what crosses stays put while its request is up
-  wire [332:0] cmd_fields = {cmd_op, cmd_inj, cmd_slot, cmd_key, cmd_ctr};
+  wire [336:0] cmd_fields = {cmd_op, cmd_inj, cmd_slot, cmd_key, cmd_ctr};
   reg          cmd_req_q;
   reg          cfg_req_q;
-  reg  [332:0] cmd_fields_q;
+  reg  [336:0] cmd_fields_q;
   reg  [140:0] cfg_xfer_q;
 
   always_ff @(posedge pclk) begin
@@ -96,7 +96,7 @@ module kd_mgt_sva (
   assert property (@(posedge clk) disable iff (!rst_n) zeroize |=> !zeroize);
 
   // sticky alarms: a set wins over a clear in the same cycle, and irq follows a cycle later
-  reg [23:0] alarm_set_q;
+  reg [27:0] alarm_set_q;
   reg        irq_next_q;
 
   always_ff @(posedge pclk) begin
