@@ -3,6 +3,10 @@
 +incdir+dv/sec
 dv/model/kd_model_pkg.sv
 -F rtl/sec/aes.f
+rtl/common/kd_ram_1r1w.v
+rtl/common/kd_secded_enc.v
+rtl/common/kd_secded_dec.v
+rtl/sec/kd_sec_dly.v
 rtl/sec/kd_sec_tx_aad.v
 rtl/sec/kd_sec_tx.v
 rtl/sec/kd_sec_rx_assoc.v

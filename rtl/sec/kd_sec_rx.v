@@ -14,6 +14,8 @@ module kd_sec_rx (
     input  wire         key_ld_slot,
     input  wire [ 63:0] key_ld_floor,
     input  wire         zeroize,
+    input  wire         inj_ecc_single,
+    input  wire         inj_ecc_double,
     input  wire         in_valid,
     input  wire [319:0] in_data,
     input  wire [ 69:0] in_sb,
@@ -46,7 +48,9 @@ module kd_sec_rx (
     output wire         ev_mismatch,
     output wire         ev_replay,
     output wire         ev_nokey,
-    output wire         ev_lost
+    output wire         ev_lost,
+    output wire         ev_ecc_corr,
+    output wire         ev_ecc_uncorr
 );
 
   `include "kd_sec_defs.vh"
@@ -96,6 +100,14 @@ module kd_sec_rx (
     rx_soh_bad <= {rx_soh_bad_acc, in_bad_w2};
   end
 
+  // An SMF with an uncorrectable word in the delay buffer has its tag
+  // flagged as bad when the rest of it arrives in frame 1, so its verdict
+  // fails as a mismatch that does not count toward the limit.
+  reg ot_ecc_smf;
+  reg ot_ecc_last;
+  wire rx_tag_frame1 = rx_soh_frame == KD_TAG_FRAME1[3:0];
+  wire [9:0] rx_soh_bad_all = rx_soh_bad | {{6{ot_ecc_last && rx_tag_frame1}}, 4'h0};
+
   // association
   wire as_dec;
   wire as_dec_start;
@@ -121,7 +133,7 @@ module kd_sec_rx (
       .soh_done          (rx_soh_done),
       .soh_frame         (rx_soh_frame),
       .soh               (rx_soh),
-      .soh_bad           (rx_soh_bad),
+      .soh_bad           (rx_soh_bad_all),
       .hash_valid        (ghs_hash_valid),
       .hash              (ghs_hash),
       .ej0_valid         (ot_ej0_valid),
@@ -224,11 +236,9 @@ module kd_sec_rx (
       .aad_data  (ghs_aad_data)
   );
 
-  // delay line to meet the keystream
+  // delay line to meet the keystream, the decision in flops and the word in the buffer
   reg dl_valid[0:DEPTH-1];
   reg dl_dec[0:DEPTH-1];
-  reg [KD_WORD_W-1:0] dl_data[0:DEPTH-1];
-  reg [KD_SB_W-1:0] dl_sb[0:DEPTH-1];
   integer k;
 
   always @(posedge clk or negedge rst_n) begin
@@ -247,19 +257,31 @@ module kd_sec_rx (
     end
   end
 
-  always @(posedge clk) begin
-    dl_data[0] <= in_data;
-    dl_sb[0]   <= in_sb;
-    for (k = 1; k < DEPTH; k = k + 1) begin
-      dl_data[k] <= dl_data[k-1];
-      dl_sb[k]   <= dl_sb[k-1];
-    end
-  end
+  wire [KD_WORD_W-1:0] ot_in;
+  wire [KD_SB_W-1:0] ot_sb;
+  wire ot_ecc_bad;
+
+  kd_sec_dly #(
+      .LAG(DEPTH)
+  ) u_dly (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
+      .in_data       (in_data),
+      .in_sb         (in_sb),
+      .inj_ecc_single(inj_ecc_single),
+      .inj_ecc_double(inj_ecc_double),
+      .rd_valid      (dl_valid[DEPTH-2]),
+      .out_data      (ot_in),
+      .out_sb        (ot_sb),
+      .out_single    (ev_ecc_corr),
+      .out_double    (ot_ecc_bad)
+  );
+
+  assign ev_ecc_uncorr = ot_ecc_bad;
 
   // output stage
   wire ot_valid = dl_valid[DEPTH-1];
-  wire [KD_WORD_W-1:0] ot_in = dl_data[DEPTH-1];
-  wire [KD_SB_W-1:0] ot_sb = dl_sb[DEPTH-1];
   wire [KD_WIDX_W-1:0] ot_widx = ot_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire [3:0] ot_frame = ot_sb[KD_SB_MFAS_LSB+:4];
   wire [6:0] ot_rw = kd_sec_rw(ot_widx);
@@ -274,7 +296,27 @@ module kd_sec_rx (
   wire [KD_WORD_W-1:0] ot_ks_word = ot_rw[0] ? {ot_carry, ks_lane0, ks_lane1} : {ks_lane0, ks_lane1, ks_lane2[127:64]};
   wire [KD_WORD_W-1:0] ot_pay_bits = kd_sec_bits(kd_sec_pay_mask(ot_rw));
   wire [KD_WORD_W-1:0] ot_soh_bits = kd_sec_bits(kd_sec_soh_mask(ot_widx));
-  wire [KD_WORD_W-1:0] ot_word = (ot_dec ? ot_in ^ (ot_ks_word & ot_pay_bits) : ot_in) & ~ot_soh_bits;
+  wire [KD_WORD_W-1:0] ot_ais_bits = kd_sec_bits(kd_sec_lck_mask(kd_sec_row(ot_widx), ot_rw));
+  wire [KD_WORD_W-1:0] ot_clear = ot_dec ? ot_in ^ (ot_ks_word & ot_pay_bits) : ot_in;
+
+  // an uncorrectable word leaves with the ODU-AIS pattern in its ODU bytes
+  wire [KD_WORD_W-1:0] ot_word = (ot_ecc_bad ? ot_clear | ot_ais_bits : ot_clear) & ~ot_soh_bits;
+
+  // uncorrectable words of the SMF leaving, and of the one before
+  wire ot_good = ot_sb[KD_SB_INF] && ot_sb[KD_SB_INM] && ot_sb[KD_SB_LALIGN] && !ot_sb[KD_SB_BREAK];
+  wire ot_smf_first = ot_valid && ot_good && ot_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ot_ecc_smf  <= 1'b0;
+      ot_ecc_last <= 1'b0;
+    end else if (ot_smf_first) begin
+      ot_ecc_smf  <= ot_ecc_bad;
+      ot_ecc_last <= ot_ecc_smf;
+    end else if (ot_ecc_bad) begin
+      ot_ecc_smf <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,6 +10,8 @@ module kd_sec_tx (
     input  wire [ 31:0] cfg_aid,
     input  wire         cfg_slot,
     input  wire         inj_tag,
+    input  wire         inj_ecc_single,
+    input  wire         inj_ecc_double,
     input  wire         key_ld,
     input  wire         key_ld_slot,
     input  wire [ 63:0] key_ld_ctr,
@@ -41,7 +43,9 @@ module kd_sec_tx (
     output wire [ 63:0] ctr0,
     output wire [ 63:0] ctr1,
     output reg          ev_smf,
-    output reg          ev_break
+    output reg          ev_break,
+    output wire         ev_ecc_corr,
+    output wire         ev_ecc_uncorr
 );
 
   `include "kd_sec_defs.vh"
@@ -210,13 +214,11 @@ module kd_sec_tx (
     aes_blk_ctr[383:256] <= {cfg_aid, cur_ctr, 16'h0000, lane_blk[2]};
   end
 
-  // delay line, one stage a cycle to meet the keystream
-  reg                     dl_valid[0:DEPTH-1];
-  reg     [          1:0] dl_mode [0:DEPTH-1];
-  reg                     dl_slot [0:DEPTH-1];
-  reg     [KD_WORD_W-1:0] dl_data [0:DEPTH-1];
-  reg     [  KD_SB_W-1:0] dl_sb   [0:DEPTH-1];
-  integer                 k;
+  // delay line to meet the keystream, the treatment in flops and the word in the buffer
+  reg                 dl_valid[0:DEPTH-1];
+  reg     [      1:0] dl_mode [0:DEPTH-1];
+  reg                 dl_slot [0:DEPTH-1];
+  integer             k;
 
   // Zeroize, or a load of the slot a word was encrypted under, turns that
   // word into LCK, because its keystream may come from round keys that are
@@ -246,27 +248,44 @@ module kd_sec_tx (
     end
   end
 
-  always @(posedge clk) begin
-    dl_data[0] <= in_data;
-    dl_sb[0]   <= in_sb;
-    for (k = 1; k < DEPTH; k = k + 1) begin
-      dl_data[k] <= dl_data[k-1];
-      dl_sb[k]   <= dl_sb[k-1];
-    end
-  end
+  wire [KD_WORD_W-1:0] ot_in;
+  wire [KD_SB_W-1:0] ot_sb;
+  wire ot_ecc_bad;
+
+  kd_sec_dly #(
+      .LAG(DEPTH)
+  ) u_dly (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
+      .in_data       (in_data),
+      .in_sb         (in_sb),
+      .inj_ecc_single(inj_ecc_single),
+      .inj_ecc_double(inj_ecc_double),
+      .rd_valid      (dl_valid[DEPTH-2]),
+      .out_data      (ot_in),
+      .out_sb        (ot_sb),
+      .out_single    (ev_ecc_corr),
+      .out_double    (ot_ecc_bad)
+  );
+
+  assign ev_ecc_uncorr = ot_ecc_bad;
 
   // output stage fields
   wire ot_valid = dl_valid[DEPTH-1];
   wire [2:0] ot_need;
   wire ot_ks_ok = &(aes_ks_valid | ~ot_need);
-  wire [KD_WORD_W-1:0] ot_in = dl_data[DEPTH-1];
-  wire [KD_SB_W-1:0] ot_sb = dl_sb[DEPTH-1];
 
   // A word taken in bypass that reaches the output after secure mode was
   // set leaves as LCK, because nothing may leave in clear once it is on.
   wire ot_late_secure = cfg_secure && dl_mode[DEPTH-1] == MODE_PASS && !ot_sb[KD_SB_BREAK];
   wire ot_to_lck = dl_kill[DEPTH-1] || (dl_mode[DEPTH-1] == MODE_ENC && !ot_ks_ok) || ot_late_secure;
-  wire [1:0] ot_mode = ot_to_lck ? MODE_LCK : dl_mode[DEPTH-1];
+  wire [1:0] ot_mode_ks = ot_to_lck ? MODE_LCK : dl_mode[DEPTH-1];
+
+  // An uncorrectable word leaves as LCK and ends the GHASH of its SMF. Its
+  // keystream is still consumed, or the carry would hand a used block to
+  // the next word.
+  wire [1:0] ot_mode = ot_ecc_bad ? MODE_LCK : ot_mode_ks;
   wire [KD_WIDX_W-1:0] ot_widx = ot_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire [3:0] ot_frame = ot_sb[KD_SB_MFAS_LSB+:4];
   wire [6:0] ot_rw = kd_sec_rw(ot_widx);
@@ -288,7 +307,7 @@ module kd_sec_tx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ot_carry <= 64'h0;
-    else if (ot_enc && !ot_rw[0]) ot_carry <= ks_lane2[63:0];
+    else if (ot_valid && ot_mode_ks == MODE_ENC && !ot_rw[0]) ot_carry <= ks_lane2[63:0];
   end
 
   // tag state

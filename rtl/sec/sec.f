@@ -1,3 +1,4 @@
+kd_sec_dly.v
 kd_sec_tx_aad.v
 kd_sec_tx.v
 kd_sec_rx_assoc.v

@@ -88,6 +88,10 @@ module kd_otne (
   wire                  inj_lrx_ecc_double;
   wire                  inj_fdec_ecc_single;
   wire                  inj_fdec_ecc_double;
+  wire                  inj_stx_ecc_single;
+  wire                  inj_stx_ecc_double;
+  wire                  inj_srx_ecc_single;
+  wire                  inj_srx_ecc_double;
 
   // transmit chain
   wire                  frm_txg_valid;
@@ -219,6 +223,10 @@ module kd_otne (
   wire                    ev_lrx_ecc_uncorr;
   wire                    ev_fdec_ecc_corr;
   wire                    ev_fdec_ecc_uncorr;
+  wire                    ev_stx_ecc_corr;
+  wire                    ev_stx_ecc_uncorr;
+  wire                    ev_srx_ecc_corr;
+  wire                    ev_srx_ecc_uncorr;
   wire [  PRBS_ERR_W-1:0] ev_prbs_err;
 
   assign st_tx_slot_ready = aes_tx_slot_ready & ghs_tx_slot_ready;
@@ -269,6 +277,10 @@ module kd_otne (
       .inj_lrx_ecc_double (inj_lrx_ecc_double),
       .inj_fdec_ecc_single(inj_fdec_ecc_single),
       .inj_fdec_ecc_double(inj_fdec_ecc_double),
+      .inj_stx_ecc_single (inj_stx_ecc_single),
+      .inj_stx_ecc_double (inj_stx_ecc_double),
+      .inj_srx_ecc_single (inj_srx_ecc_single),
+      .inj_srx_ecc_double (inj_srx_ecc_double),
       .st_lane_lock       (st_lane_lock),
       .st_lane_align      (st_lane_align),
       .st_oof             (st_oof),
@@ -313,6 +325,10 @@ module kd_otne (
       .ev_lrx_ecc_uncorr  (ev_lrx_ecc_uncorr),
       .ev_fdec_ecc_corr   (ev_fdec_ecc_corr),
       .ev_fdec_ecc_uncorr (ev_fdec_ecc_uncorr),
+      .ev_stx_ecc_corr    (ev_stx_ecc_corr),
+      .ev_stx_ecc_uncorr  (ev_stx_ecc_uncorr),
+      .ev_srx_ecc_corr    (ev_srx_ecc_corr),
+      .ev_srx_ecc_uncorr  (ev_srx_ecc_uncorr),
       .ev_prbs_err        (ev_prbs_err)
   );
 
@@ -359,6 +375,8 @@ module kd_otne (
       .cfg_aid         (cfg_tx_aid),
       .cfg_slot        (cfg_tx_slot),
       .inj_tag         (inj_tag),
+      .inj_ecc_single  (inj_stx_ecc_single),
+      .inj_ecc_double  (inj_stx_ecc_double),
       .key_ld          (key_ld_tx),
       .key_ld_slot     (key_ld_slot),
       .key_ld_ctr      (key_ld_ctr),
@@ -390,7 +408,9 @@ module kd_otne (
       .ctr0            (val_tx_ctr0),
       .ctr1            (val_tx_ctr1),
       .ev_smf          (ev_tx_smf),
-      .ev_break        (ev_tx_break)
+      .ev_break        (ev_tx_break),
+      .ev_ecc_corr     (ev_stx_ecc_corr),
+      .ev_ecc_uncorr   (ev_stx_ecc_uncorr)
   );
 
   kd_aes u_aes_tx (
@@ -553,6 +573,8 @@ module kd_otne (
       .key_ld_slot       (key_ld_slot),
       .key_ld_floor      (key_ld_ctr),
       .zeroize           (zeroize),
+      .inj_ecc_single    (inj_srx_ecc_single),
+      .inj_ecc_double    (inj_srx_ecc_double),
       .in_valid          (ohp_smr_valid),
       .in_data           (ohp_smr_data),
       .in_sb             (ohp_smr_sb),
@@ -585,7 +607,9 @@ module kd_otne (
       .ev_mismatch       (ev_verd_mismatch),
       .ev_replay         (ev_verd_replay),
       .ev_nokey          (ev_verd_nokey),
-      .ev_lost           (ev_verd_lost)
+      .ev_lost           (ev_verd_lost),
+      .ev_ecc_corr       (ev_srx_ecc_corr),
+      .ev_ecc_uncorr     (ev_srx_ecc_uncorr)
   );
 
   kd_aes u_aes_rx (
