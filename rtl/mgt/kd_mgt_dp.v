@@ -110,7 +110,7 @@ module kd_mgt_dp (
   end
 
   // command pulses, one cycle each, a cycle after the command is taken
-  reg [4:0] op_s1;
+  reg [ 4:0] op_s1;
   reg [10:0] inj_s1;
 
   always @(posedge clk or negedge rst_n) begin

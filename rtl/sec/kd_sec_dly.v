@@ -87,9 +87,9 @@ module kd_sec_dly #(
   );
 
   // circular buffer
-  reg [ADDR_W-1:0] dly_wr_addr;
-  reg [RAM_W-1:0] dly_wr_code;
-  wire [RAM_W-1:0] rd_code;
+  reg  [ADDR_W-1:0] dly_wr_addr;
+  reg  [ RAM_W-1:0] dly_wr_code;
+  wire [ RAM_W-1:0] rd_code;
 
   wire [ADDR_W-1:0] dly_rd_addr = dly_wr_addr - READ_BACK[ADDR_W-1:0];
 
@@ -118,8 +118,8 @@ module kd_sec_dly #(
 
   // decode
   wire [KD_WORD_W-1:0] rd_data;
-  wire [ GROUPS-1:0] rd_single;
-  wire [ GROUPS-1:0] rd_double;
+  wire [GROUPS-1:0] rd_single;
+  wire [GROUPS-1:0] rd_double;
 
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_dec

@@ -223,7 +223,7 @@ module kd_sec_tx (
   // Zeroize, or a load of the slot a word was encrypted under, turns that
   // word into LCK, because its keystream may come from round keys that are
   // being cleared or rewritten.
-  reg     [    DEPTH-1:0] dl_kill;
+  reg     [DEPTH-1:0] dl_kill;
   always @(*) begin
     for (k = 0; k < DEPTH; k = k + 1)
     dl_kill[k] = dl_mode[k] == MODE_ENC && (zeroize || (key_ld && key_ld_slot == dl_slot[k]));
