@@ -48,6 +48,10 @@ module tb_sec;
   logic [255:0] key_ld_key = '0;
   logic [63:0] key_ld_ctr = '0;
   logic zeroize = 0;
+  logic tx_inj_single = 0;
+  logic tx_inj_double = 0;
+  logic rx_inj_single = 0;
+  logic rx_inj_double = 0;
 
   // transmit side
   logic tx_in_valid = 0;
@@ -69,6 +73,7 @@ module tb_sec;
   logic tx_slot_active;
   logic [63:0] tx_ctr0, tx_ctr1;
   logic tx_ev_smf, tx_ev_break;
+  logic tx_ev_ecc_corr, tx_ev_ecc_uncorr;
 
   // receive side
   logic rx_in_valid = 0;
@@ -92,6 +97,7 @@ module tb_sec;
   logic rx_slot_active;
   logic [63:0] rx_floor0, rx_floor1;
   logic ev_pass, ev_mismatch, ev_replay, ev_nokey, ev_lost;
+  logic rx_ev_ecc_corr, rx_ev_ecc_uncorr;
 
   kd_sec_tx u_tx (
       .clk           (clk),
@@ -100,6 +106,8 @@ module tb_sec;
       .cfg_aid       (cfg_aid),
       .cfg_slot      (cfg_tx_slot),
       .inj_tag       (inj_tag),
+      .inj_ecc_single(tx_inj_single),
+      .inj_ecc_double(tx_inj_double),
       .key_ld        (key_ld_tx),
       .key_ld_slot   (key_ld_slot),
       .key_ld_ctr    (key_ld_ctr),
@@ -131,7 +139,9 @@ module tb_sec;
       .ctr0          (tx_ctr0),
       .ctr1          (tx_ctr1),
       .ev_smf        (tx_ev_smf),
-      .ev_break      (tx_ev_break)
+      .ev_break      (tx_ev_break),
+      .ev_ecc_corr   (tx_ev_ecc_corr),
+      .ev_ecc_uncorr (tx_ev_ecc_uncorr)
   );
 
   `KD_TB_AES u_tx_aes (
@@ -185,6 +195,8 @@ module tb_sec;
       .key_ld_slot       (key_ld_slot),
       .key_ld_floor      (key_ld_ctr),
       .zeroize           (zeroize),
+      .inj_ecc_single    (rx_inj_single),
+      .inj_ecc_double    (rx_inj_double),
       .in_valid          (rx_in_valid),
       .in_data           (rx_in_data),
       .in_sb             (rx_in_sb),
@@ -217,7 +229,9 @@ module tb_sec;
       .ev_mismatch       (ev_mismatch),
       .ev_replay         (ev_replay),
       .ev_nokey          (ev_nokey),
-      .ev_lost           (ev_lost)
+      .ev_lost           (ev_lost),
+      .ev_ecc_corr       (rx_ev_ecc_corr),
+      .ev_ecc_uncorr     (rx_ev_ecc_uncorr)
   );
 
   `KD_TB_AES u_rx_aes (
@@ -292,6 +306,73 @@ module tb_sec;
   function automatic byte unsigned wbyte(logic [319:0] d, int b);
     return d[319-8*b-:8];
   endfunction
+
+  // ODU bytes that LCK or AIS replace, as in the register map's frame table
+  function automatic bit is_odu(int widx, int b);
+    if (widx == 0) return b >= 14;
+    if (widx % 102 == 0) return 1;
+    return is_payload(widx, b);
+  endfunction
+
+  function automatic bit is_fec_area(int widx, int b);
+    int rw = widx % 102;
+    return rw > 95 || (rw == 95 && b >= 24);
+  endfunction
+
+  // Expected byte of a word that left a delay buffer uncorrectable: the
+  // filler in the ODU bytes, the frame overhead in word 0, -1 where the
+  // word is left as read.
+  function automatic int ecc_byte(int widx, int b, int mfas, byte unsigned filler);
+    if (is_odu(widx, b)) return filler;
+    if (widx == 0 && b < 6) return b < 3 ? 8'hF6 : 8'h28;
+    if (widx == 0 && b == 6) return mfas;
+    if (widx == 0) return 0;
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------
+  // delay buffer error insertion at a chosen word, and the events it raises
+
+  // kind 0 inserts a single error, 1 a double, 2 asserts both lines at once
+  typedef struct {
+    int frame;
+    int word;
+    int kind;
+  } inj_t;
+  inj_t tx_inj_q[$];
+  inj_t rx_inj_q[$];
+  int tx_ecc_corr = 0;
+  int tx_ecc_uncorr = 0;
+  int rx_ecc_corr = 0;
+  int rx_ecc_uncorr = 0;
+  logic tx_ecc_q = 0;
+  logic rx_ecc_q = 0;
+
+  // the pulse goes with the word before the target, so the target is the next valid word written
+  function automatic bit inj_before(inj_t t, int frame, int w);
+    return t.word == 0 ? (frame == t.frame - 1 && w == 407) : (frame == t.frame && w == t.word - 1);
+  endfunction
+
+  always @(posedge clk)
+  if (rst_n) begin
+    tx_ecc_corr += tx_ev_ecc_corr;
+    tx_ecc_uncorr += tx_ev_ecc_uncorr;
+    rx_ecc_corr += rx_ev_ecc_corr;
+    rx_ecc_uncorr += rx_ev_ecc_uncorr;
+  end
+
+  // uncorrectable flag of the word now at each output
+  always @(posedge clk) begin
+    tx_ecc_q <= tx_ev_ecc_uncorr;
+    rx_ecc_q <= rx_ev_ecc_uncorr;
+  end
+
+  task automatic expect_ecc(int tx_corr, int tx_uncorr, int rx_corr, int rx_uncorr);
+    if (tx_ecc_corr != tx_corr || tx_ecc_uncorr != tx_uncorr || rx_ecc_corr != rx_corr ||
+        rx_ecc_uncorr != rx_uncorr)
+      fail($sformatf("ECC events tx %0d/%0d rx %0d/%0d, expected tx %0d/%0d rx %0d/%0d", tx_ecc_corr,
+                     tx_ecc_uncorr, rx_ecc_corr, rx_ecc_uncorr, tx_corr, tx_uncorr, rx_corr, rx_uncorr));
+  endtask
 
   // AAD position of word byte b within its frame, or -1
   function automatic int aad_index(int widx, int b);
@@ -394,6 +475,8 @@ module tb_sec;
     forever begin
       @(negedge clk);
       tx_in_valid = 0;
+      tx_inj_single = 0;
+      tx_inj_double = 0;
       if (rst_n && src_running && frames_to_send > 0 && ($urandom_range(99) < src_pct)) begin
         logic [319:0] d;
         logic [SB_W-1:0] sb;
@@ -401,6 +484,13 @@ module tb_sec;
         tx_in_valid = 1;
         tx_in_data = d;
         tx_in_sb = sb;
+        tx_inj_single = 0;
+        tx_inj_double = 0;
+        if (tx_inj_q.size() != 0 && inj_before(tx_inj_q[0], src_frame, src_word)) begin
+          tx_inj_single = tx_inj_q[0].kind != 1;
+          tx_inj_double = tx_inj_q[0].kind != 0;
+          void'(tx_inj_q.pop_front());
+        end
         txin_q.push_back('{d, sb, cycle});
         src_word++;
         if (src_word == 408) begin
@@ -538,7 +628,8 @@ module tb_sec;
       end else begin
         src = txin_q.pop_front();
         if (cycle - src.t > tx_lat_max) tx_lat_max = cycle - src.t;
-        if (tx_out_sb !== src.sb) fail("tx sideband changed");
+        if (tx_out_sb !== src.sb && !(tx_ecc_q && tx_out_sb === (src.sb | {40'hFF_FFFF_FFFF, 30'h0})))
+          fail("tx sideband changed");
         w = tx_out_sb[SB_WIDX+:9];
         f = tx_out_sb[SB_MFAS+:4];
         if (w == 0 && f == 0) begin
@@ -555,7 +646,12 @@ module tb_sec;
           automatic int s = soh_index(w, b);
           automatic int a = aad_index(w, b);
           if (s >= 0) txm_soh[f][s] = wbyte(tx_out_data, b);
-          else if (!is_payload(w, b) && !(wbyte(tx_out_data, b) == wbyte(src.data, b) ||
+          else if (tx_ecc_q) begin
+            automatic int e = ecc_byte(w, b, src.sb[SB_MFAS+:8], 8'h55);
+            if (e >= 0 && wbyte(tx_out_data, b) != e)
+              fail($sformatf("tx word %0d byte %0d: %02h after an uncorrectable error, expected %02h", w, b,
+                             wbyte(tx_out_data, b), e));
+          end else if (!is_payload(w, b) && !(wbyte(tx_out_data, b) == wbyte(src.data, b) ||
                    (wbyte(tx_out_data, b) == 8'h55 && w % 102 == 0 && (w >= 102 || b >= 14))))
             fail($sformatf("tx word %0d byte %0d overhead changed", w, b));
           if (a >= 0) txm_aad[10*f+a] = wbyte(src.data, b);
@@ -656,6 +752,8 @@ module tb_sec;
     forever begin
       @(negedge clk);
       rx_in_valid = 0;
+      rx_inj_single = 0;
+      rx_inj_double = 0;
       if (!rx_hold && feed_q.size() != 0 && $urandom_range(99) < rx_pct) begin
         automatic item_t it = feed_q.pop_front();
         automatic logic [SB_W-1:0] sb = it.sb;
@@ -671,6 +769,11 @@ module tb_sec;
             feed_count % SMF_WORDS < loss_at[feed_count / SMF_WORDS] + loss_len)
           sb[SB_INF] = 0;
         it.sb = sb;
+        if (rx_inj_q.size() != 0 && inj_before(rx_inj_q[0], 16 * it.smf + f, w)) begin
+          rx_inj_single = rx_inj_q[0].kind != 1;
+          rx_inj_double = rx_inj_q[0].kind != 0;
+          void'(rx_inj_q.pop_front());
+        end
         rx_in_valid = 1;
         rx_in_data = it.line;
         rx_in_sb = sb;
@@ -701,6 +804,15 @@ module tb_sec;
   int ev_break_count = 0;
   bit state_seen[4];
 
+  // Hunt entered again after Sync was reached
+  bit sync_seen = 0;
+  bit hunt_after_sync = 0;
+  always @(posedge clk)
+  if (rst_n) begin
+    if (rx_state == 2'd1) sync_seen = 1;
+    if (sync_seen && rx_state == 2'd0) hunt_after_sync = 1;
+  end
+
   always @(posedge clk)
   if (rst_n) begin
     if (tx_ev_smf) ev_smf_count++;
@@ -726,7 +838,8 @@ module tb_sec;
         if (cycle - t0 > rx_lat_max) rx_lat_max = cycle - t0;
         w = it.sb[SB_WIDX+:9];
         f = it.sb[SB_MFAS+:4];
-        if (rx_out_sb !== it.sb) fail("rx sideband changed");
+        if (rx_out_sb !== it.sb && !(rx_ecc_q && rx_out_sb === (it.sb | {40'hFF_FFFF_FFFF, 30'h0})))
+          fail("rx sideband changed");
         if (w == 0 && f == 0) begin
           if (rx_have_cur) begin
             rx_done = rx_cur;
@@ -741,6 +854,14 @@ module tb_sec;
           automatic byte unsigned o = wbyte(rx_out_data, b);
           if (soh_index(w, b) >= 0) begin
             if (o != 0) fail($sformatf("rx word %0d byte %0d: overhead byte %02h not zero", w, b, o));
+          end else if (rx_ecc_q) begin
+            automatic int e = ecc_byte(w, b, it.sb[SB_MFAS+:8], 8'hFF);
+            if (e >= 0 && o != e)
+              fail($sformatf("rx word %0d byte %0d: %02h after an uncorrectable error, expected %02h", w, b, o, e));
+            if (is_payload(w, b)) begin
+              rx_cur.matched = 0;
+              rx_cur.as_received = 0;
+            end
           end else if (is_payload(w, b)) begin
             if (o != wbyte(it.plain, b)) rx_cur.matched = 0;
             if (o != wbyte(it.line, b)) rx_cur.as_received = 0;

@@ -366,6 +366,62 @@ task automatic run_test(string name);
       expect_verdicts(want);
     end
 
+    // Single errors at a frame overhead, a security overhead and a payload
+    // word in each direction are corrected and counted, and nothing else
+    // changes.
+    "ecc_single": begin
+      tx_inj_q = '{'{16 + 3, 0, 0}, '{32 + 5, 102, 0}, '{48 + 7, 50, 0}};
+      rx_inj_q = '{'{16 + 2, 0, 0}, '{32 + 4, 102, 0}, '{48 + 6, 60, 0}};
+      start_both(0);
+      run_frames(16 * 6);
+      drain();
+      clean_run(want, 6);
+      expect_verdicts(want);
+      expect_ecc(3, 0, 3, 0);
+      if (tx_spoiled != 0) fail($sformatf("%0d SMFs spoiled by corrected errors", tx_spoiled));
+    end
+
+    // A double error on transmit sends its word as LCK and the SMF without a
+    // tag, so only that SMF fails at the far end.
+    "ecc_tx": begin
+      tx_inj_q = '{'{16 + 4, 40, 1}, '{48 + 9, 0, 1}, '{80 + 1, 102, 1}};
+      start_both(0);
+      run_frames(16 * 8);
+      drain();
+      want = '{V_MISMATCH, V_PASS, V_MISMATCH, V_PASS, V_MISMATCH, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 3, 0, 0);
+      if (tx_spoiled != 3) fail($sformatf("%0d SMFs spoiled, expected 3", tx_spoiled));
+    end
+
+    // A double error on receive fails its SMF whatever the tag and delivers
+    // the word as all ones. Three in a row do not count toward the mismatch
+    // limit, so the receiver stays in Sync.
+    "ecc_rx": begin
+      cfg_ais_on_fail = 0;
+      rx_inj_q = '{'{16 + 4, 40, 1}, '{32, 0, 1}, '{48 + 1, 102, 1}};
+      start_both(0);
+      run_frames(16 * 7);
+      drain();
+      want = '{V_MISMATCH, V_MISMATCH, V_MISMATCH, V_PASS, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 0, 0, 3);
+      if (hunt_after_sync) fail("uncorrectable buffer errors counted toward the mismatch limit");
+    end
+
+    // Both single and double insertion in one cycle act as a double error,
+    // and an SMF whose word 0 is hit on both sides fails once.
+    "ecc_both": begin
+      tx_inj_q = '{'{32, 0, 2}};
+      rx_inj_q = '{'{32, 0, 2}, '{64 + 15, 401, 1}};
+      start_both(0);
+      run_frames(16 * 7);
+      drain();
+      want = '{V_PASS, V_MISMATCH, V_PASS, V_MISMATCH, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 1, 0, 2);
+    end
+
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
