@@ -12,5 +12,6 @@ rtl/sec/kd_sec_rx.v
 dv/sec/tb_sec_aes.sv
 dv/sec/tb_sec_ghs.sv
 dv/sec/tb_sec.sv
+rtl/sec/kd_sec_dly_sva.sv
 rtl/sec/kd_sec_tx_sva.sv
 rtl/sec/kd_sec_rx_sva.sv

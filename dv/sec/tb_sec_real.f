@@ -12,6 +12,7 @@ rtl/sec/kd_sec_tx.v
 rtl/sec/kd_sec_rx_assoc.v
 rtl/sec/kd_sec_rx.v
 dv/sec/tb_sec.sv
+rtl/sec/kd_sec_dly_sva.sv
 rtl/sec/kd_sec_tx_sva.sv
 rtl/sec/kd_sec_rx_sva.sv
 -F rtl/sec/aes_sva.f

@@ -1,0 +1,56 @@
+// Checks on the security delay buffer
+module kd_sec_dly_sva #(
+    parameter int LAG = 17
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         in_valid,
+    input logic [319:0] in_data,
+    input logic [ 69:0] in_sb,
+    input logic         rd_valid,
+    input logic [319:0] out_data,
+    input logic [ 69:0] out_sb,
+    input logic         out_single,
+    input logic         out_double
+);
+
+  // the read stage sees a word only after every stage behind it has been filled since reset
+  int warm;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < LAG) warm <= warm + 1;
+  end
+
+  // the read stage is fed by the owner's valid line of the same word
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= LAG - 1 |-> rd_valid == $past(
+      in_valid, LAG - 1
+  ))
+  else $error("delay buffer read valid is not the write valid %0d cycles before", LAG - 1);
+
+  // a word that left without an uncorrectable error is the word that entered
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm >= LAG && $past(in_valid, LAG) && !out_double |->
+      out_data == $past(in_data, LAG) && out_sb == $past(in_sb, LAG))
+  else $error("delay buffer word changed without an uncorrectable error");
+
+  // errors are reported only for valid words
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm >= LAG && (out_single || out_double) |-> $past(in_valid, LAG))
+  else $error("delay buffer error reported on an empty slot");
+
+endmodule
+
+bind kd_sec_dly kd_sec_dly_sva #(
+    .LAG(LAG)
+) u_kd_sec_dly_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_data   (in_data),
+    .in_sb     (in_sb),
+    .rd_valid  (rd_valid),
+    .out_data  (out_data),
+    .out_sb    (out_sb),
+    .out_single(out_single),
+    .out_double(out_double)
+);
