@@ -366,6 +366,22 @@ task automatic run_test(string name);
       expect_verdicts(want);
     end
 
+    // A transmit reload of the active slot with the same key and a higher
+    // counter spoils the SMF in progress. The receiver takes the jump in the
+    // next header as unconfirmed and fails that SMF too, then follows the
+    // header after it, which confirms the jump.
+    "jump": begin
+      start_both(0);
+      frames_to_send = 16 * 8;
+      src_running = 1;
+      wait_frame(16 * 2 + 5);
+      load_key(1, 0, tx_key[0], 64'd5000);
+      drain();
+      want = '{V_PASS, V_MISMATCH, V_MISMATCH, V_PASS, V_PASS, V_PASS};
+      expect_verdicts(want);
+      if (hunt_after_sync) fail("the confirmed jump went through Hunt");
+    end
+
     // Single errors at a frame overhead, a security overhead and a payload
     // word in each direction are corrected and counted, and nothing else
     // changes.
