@@ -1,6 +1,6 @@
 # RAM wrapper: array against macro tiles, and the RAM users rerun on the macro models
 
-TESTS += test-ram test-ram-lrx test-ram-fdec test-ram-otne
+TESTS += test-ram test-ram-lrx test-ram-fdec test-ram-sec test-ram-otne
 
 test-ram:
 	$(call kd_sim,dv/ram/tb_ram.f,tb_ram,1,,$(BUILD)/ram/ram.log)
@@ -10,6 +10,10 @@ test-ram-lrx: model-lib
 
 test-ram-fdec: model-lib
 	$(call kd_sim,dv/ram/tb_fdec_macro.f,tb_fdec,1,,$(BUILD)/ram/fdec.log)
+
+test-ram-sec: model-lib
+	$(call kd_sim,dv/ram/tb_sec_macro.f,tb_sec,1,+TEST=ecc_single $(SEC_RAND),$(BUILD)/ram/sec_single.log)
+	$(call kd_sim,dv/ram/tb_sec_macro.f,tb_sec,1,+TEST=ecc_both $(SEC_RAND),$(BUILD)/ram/sec_both.log)
 
 test-ram-otne: model-lib
 	$(call kd_sim,dv/ram/tb_otne_macro.f,tb_otne,2,+TEST=clean $(call kd_rand_init,2,kd_otne),$(BUILD)/ram/otne.log)
