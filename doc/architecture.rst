@@ -35,7 +35,9 @@ Transmit chain
 The frame generator keeps a flywheel grid aligned to the client ``sof``, writes the FAS with OA2 and
 takes the client's MFAS. A misplaced ``sof`` or an MFAS jump flags a break, and the rest of that security
 multiframe carries ODU-AIS. The security controller issues up to three counter blocks per word into the
-AES pipelines, and the word waits in a delay line of the pipeline depth until its keystream arrives.
+AES pipelines, and the word waits for its keystream in a 16-entry SECDED buffer read 14 cycles after
+it was written. Only the word's treatment (encrypt, LCK, kill) rides along in flops, because a key load
+or zeroize can change it while the word waits.
 It also places the header of the next multiframe in frames 14 and 15 and the tag of the previous one in
 frames 0 and 1. The SM stage adds BIP-8, BEI and BDI, the encoder fills the parity columns, the
 scrambler runs, and the lane unit transposes each group of 8 words into 8 lane words on every lane with
@@ -90,5 +92,8 @@ RAMs
 ----
 
 Every RAM sits behind ``kd_ram_1r1w``, which has a behavioural model for simulation. The deskew buffers
-(20 lanes of 128 x 22 bits) and the decoder's row buffer carry SECDED, and single and double errors can
-be injected from the register map.
+(20 lanes of 128 x 22 bits), the decoder's row buffer and the two security delay buffers (16 x 438 bits
+each, ``kd_sec_dly``) carry SECDED, and single and double errors can be injected from the register map.
+A security delay buffer is written and read on every cycle, so it needs seven 64-bit macro columns for
+its bandwidth although it uses only 16 of their 128 rows. We still prefer that to 6,700 flops a
+direction that toggle on every cycle and cannot report an upset.
