@@ -337,7 +337,7 @@ STATUS
      - One bit per receive slot
    * - 17:16
      - ``RX_STATE``
-     - Receive association state
+     - Receive association state: 0 Hunt, 1 Sync, 2 Loss (3 is never read)
    * - 18
      - ``TX_KEY_BUSY``
      - Transmit key expansion running
