@@ -127,6 +127,9 @@
 #define KD_ST_RX_SLOT_READY_SHIFT 14
 #define KD_ST_RX_STATE_MASK    0x00030000u
 #define KD_ST_RX_STATE_SHIFT   16
+#define KD_RX_STATE_HUNT       0u
+#define KD_RX_STATE_SYNC       1u
+#define KD_RX_STATE_LOSS       2u
 #define KD_ST_TX_KEY_BUSY      (1u << 18)
 #define KD_ST_RX_KEY_BUSY      (1u << 19)
 #define KD_ST_CMD_BUSY         (1u << 20)
