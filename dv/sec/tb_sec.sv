@@ -361,6 +361,37 @@ module tb_sec;
     rx_ecc_uncorr += rx_ev_ecc_uncorr;
   end
 
+  // Two flipped bits in the sideband group of one word, forced on the
+  // buffer's write port for the single cycle that writes the word. The
+  // register map gives no way to reach that group.
+  localparam logic [437:0] SB_UPSET = 438'b11 << 361;
+  inj_t tx_sb_q[$];
+  inj_t rx_sb_q[$];
+  event tx_sb_hit;
+  event rx_sb_hit;
+
+  initial
+    forever begin
+      logic [437:0] v;
+      @(tx_sb_hit);
+      @(negedge clk);
+      v = u_tx.u_dly.u_ram.wr_data;
+      force u_tx.u_dly.u_ram.wr_data = v ^ SB_UPSET;
+      @(negedge clk);
+      release u_tx.u_dly.u_ram.wr_data;
+    end
+
+  initial
+    forever begin
+      logic [437:0] v;
+      @(rx_sb_hit);
+      @(negedge clk);
+      v = u_rx.u_dly.u_ram.wr_data;
+      force u_rx.u_dly.u_ram.wr_data = v ^ SB_UPSET;
+      @(negedge clk);
+      release u_rx.u_dly.u_ram.wr_data;
+    end
+
   // uncorrectable flag of the word now at each output
   always @(posedge clk) begin
     tx_ecc_q <= tx_ev_ecc_uncorr;
@@ -491,6 +522,10 @@ module tb_sec;
           tx_inj_double = tx_inj_q[0].kind != 0;
           void'(tx_inj_q.pop_front());
         end
+        if (tx_sb_q.size() != 0 && tx_sb_q[0].frame == src_frame && tx_sb_q[0].word == src_word) begin
+          ->tx_sb_hit;
+          void'(tx_sb_q.pop_front());
+        end
         txin_q.push_back('{d, sb, cycle});
         src_word++;
         if (src_word == 408) begin
@@ -529,6 +564,7 @@ module tb_sec;
   byte unsigned txm_soh[16][10];
   logic [127:0] txm_exp_tag;
   bit txm_exp_tag_valid = 0;
+  bit txm_ecc_hit = 0;
   int tx_encrypted = 0;
   int tx_lck = 0;
   int tx_inj_count = 0;
@@ -560,7 +596,7 @@ module tb_sec;
     end
     if (plain_leak != 0)
       fail($sformatf("tx SMF %0d: %0d payload bytes neither ciphertext, LCK nor AIS", tx_smf, plain_leak));
-    if (txm_announced && bad_ct == 0) begin
+    if (txm_announced && bad_ct == 0 && !txm_ecc_hit) begin
       tx_encrypted++;
       txm_exp_tag_valid = 1;
       for (int i = 0; i < 16; i++) txm_exp_tag[127-8*i-:8] = tag[i];
@@ -640,8 +676,11 @@ module tb_sec;
           txm_ctr = txm_next_ctr;
           txm_next_valid = 0;
           txm_pos = 0;
+          txm_ecc_hit = 0;
           for (int i = 0; i < 16; i++) for (int j = 0; j < 10; j++) txm_soh[i][j] = 0;
         end
+        // any uncorrectable word costs its SMF the tag, even one outside the payload
+        if (tx_ecc_q) txm_ecc_hit = 1;
         for (int b = 0; b < 40; b++) begin
           automatic int s = soh_index(w, b);
           automatic int a = aad_index(w, b);
@@ -773,6 +812,10 @@ module tb_sec;
           rx_inj_single = rx_inj_q[0].kind != 1;
           rx_inj_double = rx_inj_q[0].kind != 0;
           void'(rx_inj_q.pop_front());
+        end
+        if (rx_sb_q.size() != 0 && rx_sb_q[0].frame == 16 * it.smf + f && rx_sb_q[0].word == w) begin
+          ->rx_sb_hit;
+          void'(rx_sb_q.pop_front());
         end
         rx_in_valid = 1;
         rx_in_data = it.line;

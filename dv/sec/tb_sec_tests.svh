@@ -438,6 +438,20 @@ task automatic run_test(string name);
       expect_ecc(0, 1, 0, 2);
     end
 
+    // An uncorrectable sideband takes the position after the word before,
+    // across a frame boundary too, and the word is handled as uncorrectable.
+    // Word 200 sits in the FEC area of row 2 and still costs its SMF the tag.
+    "ecc_sideband": begin
+      rx_sb_q = '{'{16 + 4, 50, 1}, '{32, 0, 1}};
+      tx_sb_q = '{'{64 + 6, 200, 1}};
+      start_both(0);
+      run_frames(16 * 7);
+      drain();
+      want = '{V_MISMATCH, V_MISMATCH, V_PASS, V_MISMATCH, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 1, 0, 2);
+    end
+
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
