@@ -14,6 +14,7 @@ test-ram-fdec: model-lib
 test-ram-sec: model-lib
 	$(call kd_sim,dv/ram/tb_sec_macro.f,tb_sec,1,+TEST=ecc_single $(SEC_RAND),$(BUILD)/ram/sec_single.log)
 	$(call kd_sim,dv/ram/tb_sec_macro.f,tb_sec,1,+TEST=ecc_both $(SEC_RAND),$(BUILD)/ram/sec_both.log)
+	$(call kd_sim,dv/ram/tb_sec_macro.f,tb_sec,1,+TEST=ecc_sideband $(SEC_RAND),$(BUILD)/ram/sec_sideband.log)
 
 test-ram-otne: model-lib
 	$(call kd_sim,dv/ram/tb_otne_macro.f,tb_otne,2,+TEST=clean $(call kd_rand_init,2,kd_otne),$(BUILD)/ram/otne.log)
