@@ -455,7 +455,8 @@ valid word written into that direction's buffer, and the ``_DOUBLE`` bits invert
 word 0, the security overhead in word 102 and the payload in words 1 to 94 of each row. For example a
 double injection on transmit that lands on word 102 of frame 3 sends that word as ODU-LCK with its
 security overhead intact, sends zero as the tag of the SMF in progress, and adds one to
-``CNT_STX_ECC_UNCORR``. The same injection on receive delivers that word as all ones, fails the SMF
+``CNT_STX_ECC_UNCORR``. The same injection on receive delivers that word as all ones apart from its two
+zero security overhead bytes, fails the SMF
 of frame 3, adds one to ``CNT_SRX_ECC_UNCORR`` and one to ``CNT_VERD_MISMATCH``, and leaves the
 mismatch limit count unchanged. Both bits of one direction written together act as a double error. An
 injection waits for the next valid word as long as it takes, and a datapath reset drops it.
