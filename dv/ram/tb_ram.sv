@@ -132,12 +132,12 @@ module tb_ram;
   logic clk = 1'b0;
   logic fill = 1'b1;
   int step = 0;
-  int errors[4];
-  int reads[4];
+  int errors[5];
+  int reads[5];
 
   always #5 clk = ~clk;
 
-  // deskew buffer, decoder row buffer, an exact tile width, a short array
+  // deskew buffer, decoder row buffer, an exact tile width, a short array, security delay buffer
   tb_ram_shape #(
       .DEPTH (128),
       .WIDTH (22),
@@ -188,6 +188,19 @@ module tb_ram;
       .step  (step),
       .errors(errors[3]),
       .reads (reads[3])
+  );
+
+  tb_ram_shape #(
+      .DEPTH (16),
+      .WIDTH (438),
+      .ADDR_W(4),
+      .NAME  ("16x438")
+  ) u_sec (
+      .clk   (clk),
+      .fill  (fill),
+      .step  (step),
+      .errors(errors[4]),
+      .reads (reads[4])
   );
 
   initial begin
