@@ -738,6 +738,8 @@ module tb_sec;
   item_t feed_q[$];
   int fed_smf = 0;
   chan_act_e chan_act[int];
+  // SMFs whose words 402 to 406 of frame 15 are cut, with word 407 marked as a realignment
+  bit cut_tail[int];
   int replay_src[int];
   longint unsigned forge_ctr[int];
   bit forge_slot[int];
@@ -775,7 +777,10 @@ module tb_sec;
           foreach (smf[i]) begin
             automatic item_t it = smf[i];
             automatic int f = it.sb[SB_MFAS+:4];
+            automatic int w = it.sb[SB_WIDX+:9];
             if (forge_ctr.exists(fed_smf) && (f == 14 || f == 15)) forge(it, forge_ctr[fed_smf], forge_slot[fed_smf]);
+            if (cut_tail.exists(fed_smf) && f == 15 && w >= 402 && w <= 406) continue;
+            if (cut_tail.exists(fed_smf) && f == 15 && w == 407) it.sb[SB_BREAK] = 1;
             feed_q.push_back(it);
           end
         end
@@ -798,7 +803,7 @@ module tb_sec;
         automatic logic [SB_W-1:0] sb = it.sb;
         automatic int f = sb[SB_MFAS+:4];
         automatic int w = sb[SB_WIDX+:9];
-        sb[SB_BREAK] = 0;
+        sb[SB_BREAK] = cut_tail.exists(it.smf) && f == 15 && w == 407;
         sb[SB_INF] = 1;
         sb[SB_INM] = 1;
         sb[SB_LALIGN] = 1;

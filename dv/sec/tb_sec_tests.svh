@@ -452,6 +452,28 @@ task automatic run_test(string name);
       expect_ecc(0, 1, 0, 2);
     end
 
+    // A flywheel realignment lands on word 407 right after the last word of
+    // SMF 2, and word 0 of SMF 3 follows in the next cycle, two cycles after
+    // the GHASH end of SMF 2. SMF 2 is lost. SMF 3 may pass or get no
+    // verdict, but it must not fail, because the far end sent it correctly.
+    "short_gap": begin
+      rx_pct = 100;
+      cut_tail[2] = 1;
+      start_both(0);
+      rx_hold = 1;
+      frames_to_send = 16 * 7;
+      src_running = 1;
+      // queue SMFs 2 and 3 back to back, so the receiver meets no gap between them
+      wait (fed_smf >= 4);
+      rx_hold = 0;
+      drain();
+      foreach (verdicts[i])
+        if (verdicts[i] == V_MISMATCH) fail($sformatf("verdict %0d failed after the realignment (all:%s)", i,
+                                                      verdict_text()));
+      if (verdicts.size() < 4 || verdicts[0] != V_PASS || verdicts[1] != V_LOST || verdicts[$] != V_PASS)
+        fail($sformatf("verdicts:%s, expected PASS, LOST, then passes", verdict_text()));
+    end
+
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
