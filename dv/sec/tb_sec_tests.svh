@@ -463,6 +463,114 @@ task automatic run_test(string name);
       expect_verdicts(want);
     end
 
+    // A transmit reload of the active slot with the same key and a higher
+    // counter spoils the SMF in progress. The receiver takes the jump in the
+    // next header as unconfirmed and fails that SMF too, then follows the
+    // header after it, which confirms the jump.
+    "jump": begin
+      start_both(0);
+      frames_to_send = 16 * 8;
+      src_running = 1;
+      wait_frame(16 * 2 + 5);
+      load_key(1, 0, tx_key[0], 64'd5000);
+      drain();
+      want = '{V_PASS, V_MISMATCH, V_MISMATCH, V_PASS, V_PASS, V_PASS};
+      expect_verdicts(want);
+      if (hunt_after_sync) fail("the confirmed jump went through Hunt");
+    end
+
+    // Single errors at a frame overhead, a security overhead and a payload
+    // word in each direction are corrected and counted, and nothing else
+    // changes.
+    "ecc_single": begin
+      tx_inj_q = '{'{16 + 3, 0, 0}, '{32 + 5, 102, 0}, '{48 + 7, 50, 0}};
+      rx_inj_q = '{'{16 + 2, 0, 0}, '{32 + 4, 102, 0}, '{48 + 6, 60, 0}};
+      start_both(0);
+      run_frames(16 * 6);
+      drain();
+      clean_run(want, 6);
+      expect_verdicts(want);
+      expect_ecc(3, 0, 3, 0);
+      if (tx_spoiled != 0) fail($sformatf("%0d SMFs spoiled by corrected errors", tx_spoiled));
+    end
+
+    // A double error on transmit sends its word as LCK and the SMF without a
+    // tag, so only that SMF fails at the far end.
+    "ecc_tx": begin
+      tx_inj_q = '{'{16 + 4, 40, 1}, '{48 + 9, 0, 1}, '{80 + 1, 102, 1}};
+      start_both(0);
+      run_frames(16 * 8);
+      drain();
+      want = '{V_MISMATCH, V_PASS, V_MISMATCH, V_PASS, V_MISMATCH, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 3, 0, 0);
+      if (tx_spoiled != 3) fail($sformatf("%0d SMFs spoiled, expected 3", tx_spoiled));
+    end
+
+    // A double error on receive fails its SMF whatever the tag and delivers
+    // the word as all ones. Three in a row do not count toward the mismatch
+    // limit, so the receiver stays in Sync.
+    "ecc_rx": begin
+      cfg_ais_on_fail = 0;
+      rx_inj_q = '{'{16 + 4, 40, 1}, '{32, 0, 1}, '{48 + 1, 102, 1}};
+      start_both(0);
+      run_frames(16 * 7);
+      drain();
+      want = '{V_MISMATCH, V_MISMATCH, V_MISMATCH, V_PASS, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 0, 0, 3);
+      if (hunt_after_sync) fail("uncorrectable buffer errors counted toward the mismatch limit");
+    end
+
+    // Both single and double insertion in one cycle act as a double error,
+    // and an SMF whose word 0 is hit on both sides fails once.
+    "ecc_both": begin
+      tx_inj_q = '{'{32, 0, 2}};
+      rx_inj_q = '{'{32, 0, 2}, '{64 + 15, 401, 1}};
+      start_both(0);
+      run_frames(16 * 7);
+      drain();
+      want = '{V_PASS, V_MISMATCH, V_PASS, V_MISMATCH, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 1, 0, 2);
+    end
+
+    // An uncorrectable sideband takes the position after the word before,
+    // across a frame boundary too, and the word is handled as uncorrectable.
+    // Word 200 sits in the FEC area of row 2 and still costs its SMF the tag.
+    "ecc_sideband": begin
+      rx_sb_q = '{'{16 + 4, 50, 1}, '{32, 0, 1}};
+      tx_sb_q = '{'{64 + 6, 200, 1}};
+      start_both(0);
+      run_frames(16 * 7);
+      drain();
+      want = '{V_MISMATCH, V_MISMATCH, V_PASS, V_MISMATCH, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 1, 0, 2);
+    end
+
+    // A flywheel realignment lands on word 407 right after the last word of
+    // SMF 2, and word 0 of SMF 3 follows in the next cycle, two cycles after
+    // the GHASH end of SMF 2. SMF 2 is lost. SMF 3 may pass or get no
+    // verdict, but it must not fail, because the far end sent it correctly.
+    "short_gap": begin
+      rx_pct = 100;
+      cut_tail[2] = 1;
+      start_both(0);
+      rx_hold = 1;
+      frames_to_send = 16 * 7;
+      src_running = 1;
+      // queue SMFs 2 and 3 back to back, so the receiver meets no gap between them
+      wait (fed_smf >= 4);
+      rx_hold = 0;
+      drain();
+      foreach (verdicts[i])
+        if (verdicts[i] == V_MISMATCH) fail($sformatf("verdict %0d failed after the realignment (all:%s)", i,
+                                                      verdict_text()));
+      if (verdicts.size() < 4 || verdicts[0] != V_PASS || verdicts[1] != V_LOST || verdicts[$] != V_PASS)
+        fail($sformatf("verdicts:%s, expected PASS, LOST, then passes", verdict_text()));
+    end
+
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
