@@ -475,8 +475,9 @@ of ``rst_n``. Everything this specification counts from reset (the first client 
 the line, the first frames of the defect and BIP rules) counts from the end of the hold.
 
 An APB access that completes during the hold sees the registers as software wrote them and
-``CFG_BUSY`` set. Up to the edge on which ``DP_READY`` sets it also sees ``DP_READY`` clear, with
-commands and counter reads refused and the datapath fields of ``STATUS`` reading zero. The access that
+``CFG_BUSY`` set. One that completes on or before the edge on which ``DP_READY`` sets also sees
+``DP_READY`` clear, with commands and counter reads refused and the datapath fields of ``STATUS``
+reading zero. The access that
 completes on the next edge, while the datapath is still held, sees ``DP_READY`` set and is served as
 usual, so a command written then is accepted and carried out. A configuration write during the hold
 causes one more handoff, as at any other time. ``CFG_BUSY`` clears about seven ``pclk`` cycles after
