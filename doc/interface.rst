@@ -173,16 +173,53 @@ logical lane is not claimed by another locked lane and whose position lies in th
 lanes already locked. A locked lane checks its FAS every 8160 lane words. At the expected position the
 FAS counts as present when its five fixed bytes have at most four wrong bits out of 40 and the marker is
 the expected one. A consistent FAS elsewhere relocks the lane there (a slip). After three misses with no
-alternative the lane hunts again. A lane that has missed its FAS, or any lane while the group is not
-aligned, holds only a provisional lock, which claims no logical lane and does not limit the window. A
-fresh FAS replaces an older claim on the same logical lane.
+alternative the lane hunts again.
 
-The skew between lanes is the difference of their positions in lane words. Up to ``KD_SKEW_MAX`` = 120
-lane words of skew is absorbed by the 128-entry deskew buffers. A group whose skew exceeds 120 raises the
-skew error event and is never declared aligned. Lane alignment is declared when all 20 lanes are locked
-with distinct logical lanes inside the window.
+A lock is firm or provisional. A lane that has missed its FAS, or any lane while the group is not
+aligned, holds only a provisional lock, which claims no logical lane and does not limit the window. The
+lock becomes firm again when the lane finds its FAS at the expected position or relocks on a fresh one.
+A fresh FAS replaces an older claim on the same logical lane.
+
+The skew between lanes is the difference of their positions in lane words, and the most delayed lane is
+the one whose words arrive last. Up to ``KD_SKEW_MAX`` = 120 lane words of skew is absorbed by the
+128-entry deskew buffers. Once all 20 lanes hold firm locks with distinct logical lanes inside the
+window, the buffers are read two lane words behind the most delayed lane, and lane alignment is declared
+about 128 lane words later. The second word of margin leaves room for that lane to slip back by one
+word. Lane alignment ends when a lane hunts again or a relock cannot be absorbed (below). A group whose
+skew exceeds 120 is never declared aligned.
+
 While lanes are not aligned the receive chain still produces one word per valid line word, with zero
-data and alignment off, so downstream units and the client see ODU-AIS.
+data and alignment off, so downstream units and the client see ODU-AIS. While they are aligned, a word
+leaves with alignment on only when each of its 20 lane words was written while its lane held a firm
+lock, or at most 64 lane words after that lock became provisional. Any other word leaves with zero data
+and alignment off, while lane alignment stays declared. The 64 words give a slipped lane time to relock
+before its words are held back, because holding back one lane word holds back the whole word.
+
+.. list-table:: Lane faults while aligned
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Fault
+     - Response
+   * - One lane word inserted into or removed from one lane, group skew still at most 120
+     - The lane relocks at its next FAS and lane alignment stays declared. Only that lane's words are
+       wrong, from the slip up to its relock. A removed word also leaves one stale word of that lane
+       just after the relock. Every other lane's words pass unchanged, and the lane slip event pulses
+       once
+   * - A lane relocks more than one word away
+     - Absorbed as a slip while the lane stays inside the window of the other firm lanes and is at most
+       one lane word more delayed than the most delayed lane was when the group aligned. Otherwise the
+       group realigns
+   * - Cut
+     - Two lane FAS misses in a row, on any lanes and with no lane FAS found at its expected position
+       between them, are taken as a cut. Every lock then becomes provisional and every FAS candidate
+       seen so far is dropped, so a lane can join an alignment again only on a FAS that reaches it
+       after the cut was seen. A cut shorter than two frames can go unseen and then counts as single
+       misses
+   * - Skew beyond 120
+     - The skew error event is raised on the first lock taken or refused against a firm lane more than
+       120 lane words away, and not again until lane alignment is next declared, so every excursion
+       beyond the limit counts once
 
 Frame and multiframe alignment
 ------------------------------
