@@ -20,8 +20,14 @@ localparam LRX_LANE_STEP = 20;
 localparam [39:0] LRX_FAS_FIXED = 40'hF6F6F62828;
 localparam LRX_FAS_LAST_WORD = 2;
 
-// read pointer sits this many lane words behind the latest lane
-localparam LRX_READ_MARGIN = 1;
+// The read pointer sits two lane words behind the most delayed lane, one
+// for the write in the same cycle and one for that lane slipping back.
+localparam LRX_READ_MARGIN = 2;
+
+// lane words a provisional lane still feeds, enough for the arbiter to
+// relock a slipped lane
+localparam LRX_PROV_GRACE = 64;
+localparam LRX_GRACE_W = 7;
 
 // a candidate older than this many frames is dropped
 localparam LRX_CAND_MAX_AGE = 19;

@@ -2,7 +2,9 @@
 // marker, and writes its words into a deskew buffer at the line position it
 // has learned. Once all 20 lanes hold distinct logical lanes within the skew
 // limit, one read pointer walks the buffers behind the most delayed lane, and
-// the reorder stage rebuilds the frame words from them.
+// the reorder stage rebuilds the frame words from them. Each lane word is
+// stored with a feed mark, and a word read with any mark clear leaves
+// unaligned.
 module kd_lrx (
     clk,
     rst_n,
@@ -83,14 +85,17 @@ module kd_lrx (
   wire [             LANES-1:0] lane_req_relock;
   wire [             LANES-1:0] lane_req_confirm;
   wire [             LANES-1:0] lane_hunt_event;
+  wire [             LANES-1:0] lane_hit_event;
+  wire [             LANES-1:0] lane_miss_event;
+  wire [             LANES-1:0] lane_lock_old;
   wire [ LRX_FRAME_W*LANES-1:0] lane_last_fas;
-  wire [             LANES-1:0] cand_event;
   wire [       LRX_FRAME_W-1:0] commit_last_fas;
   wire [             LANES-1:0] demote;
   wire [LRX_OFFSET_W*LANES-1:0] cand_bitoff;
   wire [    KD_LLM_W*LANES-1:0] cand_llm;
   wire [   LRX_POS_W*LANES-1:0] cand_wpos;
   wire [   KD_LANE_W*LANES-1:0] aligned_s1;
+  wire [             LANES-1:0] feed_s1;
   wire [             LANES-1:0] commit;
   wire                          commit_relock;
   wire [      LRX_OFFSET_W-1:0] commit_bitoff;
@@ -101,10 +106,9 @@ module kd_lrx (
   wire [             LANES-1:0] take_cand;
   wire [             LANES-1:0] take_confirm;
   wire                          group_loss;
+  wire                          cut;
   wire                          aligned;
   wire [         LRX_POS_W-1:0] read_offset;
-  wire                          refill;
-  wire [            ADDR_W-1:0] refill_words;
   wire [  PRBS_ERR_W*LANES-1:0] prbs_bits;
   wire [             LANES-1:0] prbs_valid;
 
@@ -130,6 +134,7 @@ module kd_lrx (
           .take_cand      (take_cand[lane]),
           .take_confirm   (take_confirm[lane]),
           .group_loss     (group_loss),
+          .cut            (cut),
           .state          (lane_state[2*lane+:2]),
           .lane_id        (lane_id[KD_LANE_ID_W*lane+:KD_LANE_ID_W]),
           .offset         (lane_offset[LRX_POS_W*lane+:LRX_POS_W]),
@@ -137,12 +142,15 @@ module kd_lrx (
           .req_relock     (lane_req_relock[lane]),
           .req_confirm    (lane_req_confirm[lane]),
           .hunt_event     (lane_hunt_event[lane]),
+          .hit_event      (lane_hit_event[lane]),
+          .miss_event     (lane_miss_event[lane]),
+          .lock_old       (lane_lock_old[lane]),
           .last_fas       (lane_last_fas[LRX_FRAME_W*lane+:LRX_FRAME_W]),
-          .cand_event     (cand_event[lane]),
           .cand_bitoff    (cand_bitoff[LRX_OFFSET_W*lane+:LRX_OFFSET_W]),
           .cand_llm       (cand_llm[KD_LLM_W*lane+:KD_LLM_W]),
           .cand_wpos      (cand_wpos[LRX_POS_W*lane+:LRX_POS_W]),
-          .aligned_s1     (aligned_s1[KD_LANE_W*lane+:KD_LANE_W])
+          .aligned_s1     (aligned_s1[KD_LANE_W*lane+:KD_LANE_W]),
+          .feed_s1        (feed_s1[lane])
       );
 
       assign lane_lock[lane] = (lane_state[2*lane+:2] != LRX_HUNT);
@@ -173,8 +181,10 @@ module kd_lrx (
       .lane_req_relock (lane_req_relock),
       .lane_req_confirm(lane_req_confirm),
       .lane_hunt_event (lane_hunt_event),
+      .lane_hit_event  (lane_hit_event),
+      .lane_miss_event (lane_miss_event),
+      .lane_lock_old   (lane_lock_old),
       .lane_last_fas   (lane_last_fas),
-      .cand_event      (cand_event),
       .cand_bitoff     (cand_bitoff),
       .cand_llm        (cand_llm),
       .cand_wpos       (cand_wpos),
@@ -190,10 +200,9 @@ module kd_lrx (
       .take_cand       (take_cand),
       .take_confirm    (take_confirm),
       .group_loss      (group_loss),
+      .cut             (cut),
       .aligned         (aligned),
       .read_offset     (read_offset),
-      .refill          (refill),
-      .refill_words    (refill_words),
       .ev_skew_err     (ev_skew_err),
       .ev_lane_slip    (ev_lane_slip)
   );
@@ -203,24 +212,6 @@ module kd_lrx (
   // read position, 408 is 24 modulo 128
   wire [ADDR_W-1:0] read_offset_addr = read_offset[ADDR_W-1:0] +
       {read_offset[LRX_WORD_W+2:LRX_WORD_W], 4'd0} + {read_offset[LRX_WORD_W+3:LRX_WORD_W], 3'd0};
-
-  // A lane that relocks in place leaves a stretch of its buffer unwritten
-  // between the read pointer and its new position, so we keep the words read
-  // from it out of alignment until the pointer gets there.
-  localparam REFILL_SLACK = 2;
-  reg [ADDR_W:0] refill_left;
-  wire [ADDR_W:0] refill_next = ((refill_left != 0) && valid_s1) ? refill_left - 1'b1 : refill_left;
-  wire [ADDR_W:0] refill_load = {1'b0, refill_words} + REFILL_SLACK;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refill_left <= {(ADDR_W + 1) {1'b0}};
-    end else if (refill && (refill_load > refill_next)) begin
-      refill_left <= refill_load;
-    end else begin
-      refill_left <= refill_next;
-    end
-  end
 
   reg valid_s2;
   reg aligned_s2;
@@ -233,7 +224,7 @@ module kd_lrx (
       aligned_s2 <= 1'b0;
     end else begin
       valid_s2   <= valid_s1;
-      aligned_s2 <= aligned && (refill_left == 0);
+      aligned_s2 <= aligned;
     end
   end
 
@@ -246,6 +237,7 @@ module kd_lrx (
   wire [KD_LANE_W*LANES-1:0] lanes_s4;
   wire [          LANES-1:0] err_single_s4;
   wire [          LANES-1:0] err_double_s4;
+  wire [          LANES-1:0] feed_s4;
 
   kd_lrx_deskew u_deskew (
       .clk             (clk),
@@ -255,11 +247,13 @@ module kd_lrx (
       .lane_write      (lane_lock),
       .lane_offset_addr(lane_offset_addr),
       .lane_data_s1    (aligned_s1),
+      .lane_feed_s1    (feed_s1),
       .inj_ecc_single  (inj_ecc_single),
       .inj_ecc_double  (inj_ecc_double),
       .valid_s2        (valid_s2),
       .raddr_s2        (raddr_s2),
       .data_s4         (lanes_s4),
+      .feed_s4         (feed_s4),
       .err_single_s4   (err_single_s4),
       .err_double_s4   (err_double_s4)
   );
@@ -314,11 +308,13 @@ module kd_lrx (
   end
 
   // reorder and transpose
+  wire fed_s4 = aligned_s4 && (feed_s4 == {LANES{1'b1}});
+
   kd_lrx_reorder u_reorder (
       .clk       (clk),
       .rst_n     (rst_n),
       .valid_s4  (valid_s4),
-      .aligned_s4(aligned_s4),
+      .aligned_s4(fed_s4),
       .rpos_s4   (rpos_s4),
       .select_s4 (select_s4),
       .lanes_s4  (lanes_s4),

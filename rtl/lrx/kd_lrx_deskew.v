@@ -1,4 +1,5 @@
-// Deskew buffers, one 128-word RAM with SECDED per physical lane
+// Deskew buffers, one 128-word RAM with SECDED per physical lane. Each entry
+// holds the lane word and its feed mark under one code.
 module kd_lrx_deskew (
     clk,
     rst_n,
@@ -7,11 +8,13 @@ module kd_lrx_deskew (
     lane_write,
     lane_offset_addr,
     lane_data_s1,
+    lane_feed_s1,
     inj_ecc_single,
     inj_ecc_double,
     valid_s2,
     raddr_s2,
     data_s4,
+    feed_s4,
     err_single_s4,
     err_double_s4
 );
@@ -21,8 +24,9 @@ module kd_lrx_deskew (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LANES = KD_LANES;
+  localparam ENTRY_W = KD_LANE_W + 1;
   localparam CHECK_W = 6;
-  localparam CODE_W = KD_LANE_W + CHECK_W;
+  localparam CODE_W = ENTRY_W + CHECK_W;
   localparam ADDR_W = KD_DESKEW_ADDR_W;
 
   input wire clk;
@@ -32,11 +36,13 @@ module kd_lrx_deskew (
   input wire [LANES-1:0] lane_write;
   input wire [ADDR_W*LANES-1:0] lane_offset_addr;
   input wire [KD_LANE_W*LANES-1:0] lane_data_s1;
+  input wire [LANES-1:0] lane_feed_s1;
   input wire inj_ecc_single;
   input wire inj_ecc_double;
   input wire valid_s2;
   input wire [ADDR_W-1:0] raddr_s2;
   output reg [KD_LANE_W*LANES-1:0] data_s4;
+  output reg [LANES-1:0] feed_s4;
   output reg [LANES-1:0] err_single_s4;
   output reg [LANES-1:0] err_double_s4;
 
@@ -60,21 +66,21 @@ module kd_lrx_deskew (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [   CODE_W-1:0] code_s1;
-      reg                  write_s2;
-      reg  [   ADDR_W-1:0] waddr_s2;
-      reg  [   CODE_W-1:0] wdata_s2;
-      wire [KD_LANE_W-1:0] data_s3;
-      wire                 single_s3;
-      wire                 double_s3;
-      wire [   CODE_W-1:0] rdata_s3;
+      wire [ CODE_W-1:0] code_s1;
+      reg                write_s2;
+      reg  [ ADDR_W-1:0] waddr_s2;
+      reg  [ CODE_W-1:0] wdata_s2;
+      wire [ENTRY_W-1:0] entry_s3;
+      wire               single_s3;
+      wire               double_s3;
+      wire [ CODE_W-1:0] rdata_s3;
 
       // encode and write
       kd_secded_enc #(
-          .DATA_W (KD_LANE_W),
+          .DATA_W (ENTRY_W),
           .CHECK_W(CHECK_W)
       ) u_enc (
-          .data(lane_data_s1[KD_LANE_W*lane+:KD_LANE_W]),
+          .data({lane_feed_s1[lane], lane_data_s1[KD_LANE_W*lane+:KD_LANE_W]}),
           .code(code_s1)
       );
 
@@ -111,17 +117,18 @@ module kd_lrx_deskew (
 
       // read and correct
       kd_secded_dec #(
-          .DATA_W (KD_LANE_W),
+          .DATA_W (ENTRY_W),
           .CHECK_W(CHECK_W)
       ) u_dec (
           .code      (rdata_s3),
-          .data      (data_s3),
+          .data      (entry_s3),
           .err_single(single_s3),
           .err_double(double_s3)
       );
 
       always @(posedge clk) begin
-        data_s4[KD_LANE_W*lane+:KD_LANE_W] <= data_s3;
+        data_s4[KD_LANE_W*lane+:KD_LANE_W] <= entry_s3[KD_LANE_W-1:0];
+        feed_s4[lane] <= entry_s3[KD_LANE_W];
         err_single_s4[lane] <= single_s3;
         err_double_s4[lane] <= double_s3;
       end

@@ -22,6 +22,7 @@ module kd_lrx_lane (
     take_cand,
     take_confirm,
     group_loss,
+    cut,
     state,
     lane_id,
     offset,
@@ -29,12 +30,15 @@ module kd_lrx_lane (
     req_relock,
     req_confirm,
     hunt_event,
+    hit_event,
+    miss_event,
+    lock_old,
     last_fas,
-    cand_event,
     cand_bitoff,
     cand_llm,
     cand_wpos,
-    aligned_s1
+    aligned_s1,
+    feed_s1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -62,6 +66,7 @@ module kd_lrx_lane (
   input wire take_cand;
   input wire take_confirm;
   input wire group_loss;
+  input wire cut;
   // lock state
   output reg [1:0] state;
   output reg [KD_LANE_ID_W-1:0] lane_id;
@@ -70,14 +75,17 @@ module kd_lrx_lane (
   output wire req_relock;
   output wire req_confirm;
   output wire hunt_event;
+  output wire hit_event;
+  output wire miss_event;
+  output reg lock_old;
   output reg [LRX_FRAME_W-1:0] last_fas;
-  output wire cand_event;
   // latest candidate
   output reg [LRX_OFFSET_W-1:0] cand_bitoff;
   output reg [KD_LLM_W-1:0] cand_llm;
   output reg [LRX_POS_W-1:0] cand_wpos;
-  // aligned word in stage 1
+  // aligned word in stage 1 and whether it may leave aligned
   output reg [KD_LANE_W-1:0] aligned_s1;
+  output wire feed_s1;
 
   localparam HIST_W = 4 * KD_LANE_W;
   localparam WIN_W = 3 * KD_LANE_W - 4;
@@ -94,6 +102,7 @@ module kd_lrx_lane (
   reg  [             1:0] misses;
   reg                     cand_new;
   reg                     confirm_pending;
+  reg  [ LRX_GRACE_W-1:0] prov_words;
 
   // raw word history
   always @(posedge clk or negedge rst_n) begin
@@ -239,7 +248,7 @@ module kd_lrx_lane (
       cand_bitoff <= det_bitoff_s2;
       cand_llm    <= det_llm_s2;
       cand_wpos   <= det_wpos_s2;
-    end else if (take_cand || fas_hit) begin
+    end else if (take_cand || fas_hit || cut) begin
       cand_new <= 1'b0;
     end
   end
@@ -257,9 +266,12 @@ module kd_lrx_lane (
       if (state == LRX_FIRM) begin
         state_next = LRX_PROV;
       end
-      confirm_next = locked && (misses == 2'd0);
-    end else if (demote && (state == LRX_FIRM)) begin
+      confirm_next = locked && (misses == 2'd0) && !lock_old && !cut;
+    end else if ((demote || cut) && (state == LRX_FIRM)) begin
       state_next = LRX_PROV;
+    end
+    if (cut) begin
+      confirm_next = 1'b0;
     end
     if (fas_hit) begin
       misses_next = 2'd0;
@@ -323,9 +335,35 @@ module kd_lrx_lane (
     end
   end
 
-  assign req_relock  = cand_new && (state != LRX_FIRM);
-  assign cand_event  = det_s2;
+  // A cut makes every lock older than it, and only a FAS seen after the cut
+  // lets the lane rejoin an alignment.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_old <= 1'b0;
+    end else if (fas_hit || (commit && commit_relock)) begin
+      lock_old <= 1'b0;
+    end else if (cut) begin
+      lock_old <= 1'b1;
+    end
+  end
+
+  // provisional words still fed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prov_words <= {LRX_GRACE_W{1'b0}};
+    end else if (state != LRX_PROV) begin
+      prov_words <= {LRX_GRACE_W{1'b0}};
+    end else if (valid_s1 && (prov_words != LRX_PROV_GRACE)) begin
+      prov_words <= prov_words + 1'b1;
+    end
+  end
+
+  assign feed_s1 = (state == LRX_FIRM) || ((state == LRX_PROV) && (prov_words != LRX_PROV_GRACE));
+
+  assign req_relock = cand_new && (state != LRX_FIRM);
   assign req_confirm = confirm_pending && (state == LRX_PROV);
-  assign hunt_event  = fas_miss && (misses == LRX_MISS_LIMIT - 1) && !commit;
+  assign hunt_event = fas_miss && (misses == LRX_MISS_LIMIT - 1) && !commit;
+  assign hit_event = fas_hit;
+  assign miss_event = fas_miss;
 
 endmodule

@@ -3,6 +3,8 @@
 // provisional lock, checks it against the logical lanes claimed by firm
 // locks and the skew window, and commits it. When all lanes are firm it
 // finds the most delayed one and sets the common read offset behind it.
+// Two lane FAS misses with no hit between them are taken as a cut, which
+// turns every lock provisional.
 module kd_lrx_lock (
     clk,
     rst_n,
@@ -14,8 +16,10 @@ module kd_lrx_lock (
     lane_req_relock,
     lane_req_confirm,
     lane_hunt_event,
+    lane_hit_event,
+    lane_miss_event,
+    lane_lock_old,
     lane_last_fas,
-    cand_event,
     cand_bitoff,
     cand_llm,
     cand_wpos,
@@ -31,10 +35,9 @@ module kd_lrx_lock (
     take_cand,
     take_confirm,
     group_loss,
+    cut,
     aligned,
     read_offset,
-    refill,
-    refill_words,
     ev_skew_err,
     ev_lane_slip
 );
@@ -57,8 +60,10 @@ module kd_lrx_lock (
   input wire [LANES-1:0] lane_req_relock;
   input wire [LANES-1:0] lane_req_confirm;
   input wire [LANES-1:0] lane_hunt_event;
+  input wire [LANES-1:0] lane_hit_event;
+  input wire [LANES-1:0] lane_miss_event;
+  input wire [LANES-1:0] lane_lock_old;
   input wire [LRX_FRAME_W*LANES-1:0] lane_last_fas;
-  input wire [LANES-1:0] cand_event;
   input wire [LRX_OFFSET_W*LANES-1:0] cand_bitoff;
   input wire [KD_LLM_W*LANES-1:0] cand_llm;
   input wire [LRX_POS_W*LANES-1:0] cand_wpos;
@@ -75,11 +80,10 @@ module kd_lrx_lock (
   output reg [LANES-1:0] take_cand;
   output reg [LANES-1:0] take_confirm;
   output reg group_loss;
+  output reg cut;
   // group alignment
   output reg aligned;
   output reg [LRX_POS_W-1:0] read_offset;
-  output reg refill;
-  output reg [KD_DESKEW_ADDR_W-1:0] refill_words;
   output reg ev_skew_err;
   output reg ev_lane_slip;
 
@@ -113,7 +117,9 @@ module kd_lrx_lock (
   reg  [   LRX_FRAME_W-1:0] arb_age;
   reg  [   LRX_FRAME_W-1:0] arb_lane_age   [0:LANES-1];
   reg  [         LANES-1:0] arb_older;
-  reg  [         LANES-1:0] skew_reported;
+  reg                       arb_abort;
+  reg                       skew_excursion;
+  reg  [               1:0] miss_run;
   reg  [      LRX_DIST_W:0] arb_dist       [0:LANES-1];
   reg  [      LRX_DIST_W:0] arb_read_dist;
   reg  [         LANES-1:0] arb_window_bad;
@@ -143,7 +149,6 @@ module kd_lrx_lock (
   wire [LRX_OFFSET_W*32-1:0] cand_bitoff_pad = {{(LRX_OFFSET_W * PAD) {1'b0}}, cand_bitoff};
   wire [KD_LLM_W*32-1:0] cand_llm_pad = {{(KD_LLM_W * PAD) {1'b0}}, cand_llm};
   wire [LRX_FRAME_W*32-1:0] last_fas_pad = {{(LRX_FRAME_W * PAD) {1'b0}}, lane_last_fas};
-  wire [31:0] skew_reported_pad = {{PAD{1'b0}}, skew_reported};
 
   wire [1:0] ptr_state = state_pad[2*arb_ptr+:2];
   wire [LRX_POS_W-1:0] ptr_offset = offset_pad[LRX_POS_W*arb_ptr+:LRX_POS_W];
@@ -170,10 +175,17 @@ module kd_lrx_lock (
     end
   end
 
-  // A conflicting firm lane gives way only to a fresher FAS.
+  // A lock that is older than the last cut counts no miss, or the lanes that
+  // still hold their old places would keep seeing new cuts.
+  wire any_hit = (lane_hit_event != {LANES{1'b0}});
+  wire any_miss = ((lane_miss_event & ~lane_lock_old) != {LANES{1'b0}});
+  wire cut_now = any_miss && !any_hit && (miss_run == 2'd1);
+
+  // A conflicting firm lane gives way only to a fresher FAS. A request that
+  // meets a cut on its way through is dropped, because its FAS is older.
   wire [LANES-1:0] others = ~({{(LANES - 1) {1'b0}}, 1'b1} << arb_lane);
   wire [LANES-1:0] conflict = arb_claim_bad | arb_window_bad;
-  wire accept = !arb_stale && ((conflict & ~arb_older) == {LANES{1'b0}});
+  wire accept = !arb_stale && !arb_abort && !cut_now && ((conflict & ~arb_older) == {LANES{1'b0}});
   wire keep_alignment = arb_buffer_ok && (conflict == {LANES{1'b0}}) &&
       (!arb_relock || (arb_id == arb_prev_id));
   wire realign = (arb_state == ST_COMMIT) && accept && aligned && !keep_alignment;
@@ -226,7 +238,9 @@ module kd_lrx_lock (
       arb_stale       <= 1'b0;
       arb_age         <= {LRX_FRAME_W{1'b0}};
       arb_older       <= {LANES{1'b0}};
-      skew_reported   <= {LANES{1'b0}};
+      arb_abort       <= 1'b0;
+      skew_excursion  <= 1'b0;
+      miss_run        <= 2'd0;
       demote          <= {LANES{1'b0}};
       commit_last_fas <= {LRX_FRAME_W{1'b0}};
       arb_read_dist   <= {(LRX_DIST_W + 1) {1'b0}};
@@ -249,20 +263,28 @@ module kd_lrx_lock (
       ev_skew_err     <= 1'b0;
       ev_lane_slip    <= 1'b0;
       group_loss      <= 1'b0;
-      refill          <= 1'b0;
-      refill_words    <= {KD_DESKEW_ADDR_W{1'b0}};
+      cut             <= 1'b0;
     end else begin
-      commit        <= {LANES{1'b0}};
-      demote        <= {LANES{1'b0}};
-      skew_reported <= skew_reported & ~cand_event;
-      take_cand     <= {LANES{1'b0}};
-      take_confirm  <= {LANES{1'b0}};
-      ev_skew_err   <= 1'b0;
-      ev_lane_slip  <= 1'b0;
-      refill        <= 1'b0;
-      group_loss    <= loss_now;
+      commit       <= {LANES{1'b0}};
+      demote       <= {LANES{1'b0}};
+      take_cand    <= {LANES{1'b0}};
+      take_confirm <= {LANES{1'b0}};
+      ev_skew_err  <= 1'b0;
+      ev_lane_slip <= 1'b0;
+      group_loss   <= loss_now;
+      cut          <= cut_now;
       if (loss_now) begin
         aligned <= 1'b0;
+      end
+
+      // misses in a row
+      if (any_hit) begin
+        miss_run <= 2'd0;
+      end else if (any_miss && (miss_run != 2'd2)) begin
+        miss_run <= miss_run + 2'd1;
+      end
+      if (cut_now && (arb_state != ST_SCAN)) begin
+        arb_abort <= 1'b1;
       end
 
       case (arb_state)
@@ -282,6 +304,7 @@ module kd_lrx_lock (
             if (!relock_pad[arb_ptr]) begin
               take_confirm[arb_ptr] <= 1'b1;
             end
+            arb_abort <= cut_now || cut;
             arb_state <= ST_CALC;
           end else if ((&lane_firm) && !aligned && (arb_ptr == 0)) begin
             align_min <= ptr_offset;
@@ -338,21 +361,17 @@ module kd_lrx_lock (
             commit_offset    <= arb_offset;
             commit_lane_id   <= arb_id;
             ev_lane_slip     <= arb_relock && (arb_prev_state == LRX_PROV);
-            refill           <= arb_relock && aligned && keep_alignment;
-            refill_words     <= read_dist[KD_DESKEW_ADDR_W-1:0];
           end
           if (arb_relock && (accept || arb_stale) && cand_same) begin
             take_cand[arb_lane] <= 1'b1;
           end
 
-          // Any skew conflict is reported, also one that the fresher FAS
-          // wins, because lanes beyond the limit take turns in the lock.
-          if (!arb_stale && (arb_window_bad != {LANES{1'b0}}) &&
-              !(arb_relock && skew_reported_pad[arb_lane])) begin
-            ev_skew_err <= 1'b1;
-            if (arb_relock) begin
-              skew_reported[arb_lane] <= 1'b1;
-            end
+          // A skew conflict is reported once per excursion, also one that
+          // the fresher FAS wins, because lanes beyond the limit take turns
+          // in the lock. Only a new alignment ends the excursion.
+          if (!arb_stale && (arb_window_bad != {LANES{1'b0}}) && !skew_excursion) begin
+            ev_skew_err    <= 1'b1;
+            skew_excursion <= 1'b1;
           end
           arb_state <= ST_SCAN;
         end
@@ -377,11 +396,12 @@ module kd_lrx_lock (
         // Hold alignment back for one buffer length, because a lane that
         // locked last has not yet written the words the read pointer meets.
         ST_SETTLE: begin
-          if (!(&lane_firm)) begin
+          if (!(&lane_firm) || cut_now || cut) begin
             arb_state <= ST_SCAN;
           end else if (settle_count[KD_DESKEW_ADDR_W]) begin
-            aligned   <= 1'b1;
-            arb_state <= ST_SCAN;
+            aligned        <= 1'b1;
+            skew_excursion <= 1'b0;
+            arb_state      <= ST_SCAN;
           end else if (valid_s1) begin
             settle_count <= settle_count + 1'b1;
           end
