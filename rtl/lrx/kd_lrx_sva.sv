@@ -16,10 +16,24 @@ module kd_lrx_sva (
     input logic [ 19:0] lane_lock,
     input logic         lane_align,
     input logic [ 39:0] lane_state,
-    input logic [ 99:0] lane_id
+    input logic [ 99:0] lane_id,
+    input logic [339:0] lane_offset,
+    input logic [ 16:0] read_offset,
+    input logic [ 19:0] lane_hit,
+    input logic [ 19:0] lane_miss,
+    input logic [ 19:0] commit,
+    input logic         commit_relock,
+    input logic         ev_skew_err
 );
 
+  `include "kd_frame.vh"
+  `include "kd_lrx.vh"
+
   localparam DELAY = 6;
+
+  // A provisional lane stops feeding after its grace, and the read pointer
+  // reaches its last fed word within a buffer length.
+  localparam PROV_HELD = LRX_PROV_GRACE + KD_DESKEW_DEPTH + 2;
 
   // one word out for every word in, at a fixed delay
   a_fixed_delay :
@@ -48,8 +62,93 @@ module kd_lrx_sva (
   a_align_locked :
   assert property (@(posedge clk) disable iff (!rst_n) lane_align |-> &lane_lock);
 
+  // the skew error counts once per excursion
+  logic skew_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skew_seen <= 1'b0;
+    else if (lane_align) skew_seen <= 1'b0;
+    else if (ev_skew_err) skew_seen <= 1'b1;
+  end
+
+  a_skew_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_skew_err |-> !skew_seen);
+
+  // Cuts as the specification defines them, from the lanes' own FAS hits
+  // and misses, and the lanes whose lock is older than the last one.
+  logic [19:0] lock_before_cut;
+  logic [ 1:0] miss_run;
+  logic        cut_seen;
+  wire  [19:0] miss_counted = lane_miss & ~lock_before_cut;
+
+  assign cut_seen = (miss_counted != '0) && (lane_hit == '0) && (miss_run == 2'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_run <= 2'd0;
+      lock_before_cut <= '0;
+    end else begin
+      if (lane_hit != '0) miss_run <= 2'd0;
+      else if (miss_counted != '0 && miss_run != 2'd2) miss_run <= miss_run + 2'd1;
+      for (int lane = 0; lane < 20; lane++) begin
+        if (lane_hit[lane] || (commit[lane] && commit_relock)) lock_before_cut[lane] <= 1'b0;
+        else if (cut_seen) lock_before_cut[lane] <= 1'b1;
+      end
+    end
+  end
+
+  a_align_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lane_align) |-> lock_before_cut == '0);
+
+  // read pointer margin
+  function automatic logic signed [LRX_DIST_W:0] read_dist(int lane);
+    logic [LRX_DIST_W:0] span = lrx_pos_dist(lane_offset[LRX_POS_W*lane+:LRX_POS_W], read_offset);
+    return span[LRX_DIST_W] ? 12'sh7FF : $signed({span[LRX_DIST_W-1], span[LRX_DIST_W-1:0]});
+  endfunction
+
+  logic signed [LRX_DIST_W:0] margin_now;
+
+  always_comb begin
+    margin_now = 12'sh7FF;
+    for (int lane = 0; lane < 20; lane++)
+    if (read_dist(lane) < margin_now) margin_now = read_dist(lane);
+  end
+
+  a_align_margin :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lane_align) |-> margin_now == 2);
+
   generate
     for (genvar lane = 0; lane < 20; lane++) begin : g_lane
+      int prov_run;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) prov_run <= 0;
+        else if (lane_state[2*lane+:2] != LRX_PROV) prov_run <= 0;
+        else if (in_valid && prov_run < PROV_HELD) prov_run <= prov_run + 1;
+      end
+
+      // no aligned word from a lane that has been provisional that long
+      a_prov_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid && prov_run >= PROV_HELD && lane_state[2*lane+:2] == LRX_PROV |->
+          ##DELAY !out_lalign);
+
+      // a lock older than the last cut is provisional
+      a_old_lock_prov :
+      assert property (@(posedge clk) disable iff (!rst_n) lock_before_cut[lane] && $past(
+          lock_before_cut[lane]
+      ) |-> lane_state[2*lane+:2] != LRX_FIRM);
+
+      // every firm lane stays inside the buffer while the group is aligned
+      a_read_window :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lane_align && lane_state[2*lane+:2] == LRX_FIRM |->
+          read_dist(
+          lane
+      ) >= 1 && read_dist(
+          lane
+      ) <= KD_DESKEW_DEPTH - 1);
+
       a_id_range :
       assert property (@(posedge clk) disable iff (!rst_n)
         lane_state[2*lane+:2] != 2'd0 |-> lane_id[5*lane+:5] < 5'd20);
@@ -67,17 +166,24 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind kd_lrx kd_lrx_sva u_kd_lrx_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (in_valid),
-    .out_valid (out_valid),
-    .out_data  (out_data),
-    .out_sof   (out_sb[KD_SB_SOF]),
-    .out_widx  (out_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W]),
-    .out_fnum  (out_sb[KD_SB_FNUM_LSB+:KD_SB_FNUM_W]),
-    .out_lalign(out_sb[KD_SB_LALIGN]),
-    .lane_lock (lane_lock),
-    .lane_align(lane_align),
-    .lane_state(lane_state),
-    .lane_id   (lane_id)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in_valid),
+    .out_valid    (out_valid),
+    .out_data     (out_data),
+    .out_sof      (out_sb[KD_SB_SOF]),
+    .out_widx     (out_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W]),
+    .out_fnum     (out_sb[KD_SB_FNUM_LSB+:KD_SB_FNUM_W]),
+    .out_lalign   (out_sb[KD_SB_LALIGN]),
+    .lane_lock    (lane_lock),
+    .lane_align   (lane_align),
+    .lane_state   (lane_state),
+    .lane_id      (lane_id),
+    .lane_offset  (lane_offset),
+    .read_offset  (read_offset),
+    .lane_hit     (lane_hit_event),
+    .commit       (commit),
+    .commit_relock(commit_relock),
+    .lane_miss    (lane_miss_event),
+    .ev_skew_err  (ev_skew_err)
 );
