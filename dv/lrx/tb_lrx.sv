@@ -11,6 +11,8 @@ module tb_lrx;
   localparam SB_FNUM = 18;
   localparam SB_LALIGN = 28;
   localparam LATENCY_LIMIT = 40;
+  localparam PROV_GRACE = 64;
+  localparam READ_DELAY = 140;
   localparam MAX_WORDS = 400000;
 
   // test settings
@@ -162,6 +164,11 @@ module tb_lrx;
   bit ever_lalign;
   longint last_aligned_pos;
   int double_hits;
+  bit out_lalign;
+  bit hold_forbidden;
+  int slip_lane;
+  bit slip_open;
+  int slip_bad_bytes;
 
   // drive the line
   task automatic drive(bit valid);
@@ -224,6 +231,11 @@ module tb_lrx;
       if (out_sb[SB_SOF] !== (out_sb[SB_WIDX+:9] == 0)) begin
         fail($sformatf("sof %0b with word index %0d", out_sb[SB_SOF], out_sb[SB_WIDX+:9]));
       end
+      out_lalign = out_sb[SB_LALIGN];
+      if (hold_forbidden && !out_sb[SB_LALIGN]) begin
+        bad_words++;
+        if (bad_words < 8) fail("word held back while lanes stay aligned");
+      end
       if (out_sb[SB_LALIGN] && check_on) begin
         check_word();
       end else if (!out_sb[SB_LALIGN]) begin
@@ -262,6 +274,20 @@ module tb_lrx;
     last_aligned_pos = pos;
     for (int b = 0; b < 40; b++) expected[319-8*b-:8] = frame_byte(frame, 40 * widx + b);
     checked_words++;
+    if (out_data !== expected && slip_lane >= 0) begin
+      int wrong_bytes = 0;
+      bit other_wrong = 1'b0;
+      for (int b = 0; b < 40; b++) begin
+        if (out_data[319-8*b-:8] !== expected[319-8*b-:8]) begin
+          if (physical_lane(frame, 40 * widx + b) == slip_lane) wrong_bytes++;
+          else other_wrong = 1'b1;
+        end
+      end
+      if (!other_wrong && slip_open) begin
+        slip_bad_bytes += wrong_bytes;
+        expected = out_data;
+      end
+    end
     if (out_data !== expected) begin
       diff_bits = $countones(out_data ^ expected);
       if (mode == "ecc" && diff_bits == 2 && double_hits == 0) begin
@@ -279,6 +305,40 @@ module tb_lrx;
       longint first = frame * LANE_WORDS + 8 * (widx / 8) - start_pos;
       if (first >= 0 && first < MAX_WORDS && cycle - cycle_at[first] > latency_max) begin
         latency_max = cycle - cycle_at[first];
+      end
+    end
+  endtask
+
+  // physical lane that carries a frame byte
+  function automatic int physical_lane(longint frame, int index);
+    int increment = index / 16;
+    int logical = (increment % 20 + int'(frame % 20)) % 20;
+    for (int lane = 0; lane < LANES; lane++) if (lane_logical[lane] == logical) return lane;
+    return -1;
+  endfunction
+
+  // input count at which the next lane FAS after count from ends on any lane
+  function automatic longint next_fas_due(longint from);
+    longint due = -1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint pos = start_pos + from - lane_skew[lane];
+      longint frame = (pos >= 0) ? pos / LANE_WORDS : 0;
+      while (frame % 20 != lane_logical[lane] || frame * LANE_WORDS + 2 < pos) frame++;
+      if (due < 0 || frame * LANE_WORDS + 2 + lane_skew[lane] - start_pos < due)
+        due = frame * LANE_WORDS + 2 + lane_skew[lane] - start_pos;
+    end
+    return due;
+  endfunction
+
+  // wait for words to leave aligned again
+  task automatic wait_output_aligned(int frames, output bit ok);
+    longint limit = in_count + longint'(frames) * LANE_WORDS;
+    ok = 1'b0;
+    while (in_count < limit) begin
+      run_words(1);
+      if (out_lalign) begin
+        ok = 1'b1;
+        break;
       end
     end
   endtask
@@ -371,6 +431,11 @@ module tb_lrx;
     check_on = 1'b1;
     fas_error_first = -1;
     fas_error_bits = 0;
+    out_lalign = 1'b0;
+    hold_forbidden = 1'b0;
+    slip_lane = -1;
+    slip_open = 1'b0;
+    slip_bad_bytes = 0;
     in_valid = 1'b0;
     in_data = '0;
     inj_single = 1'b0;
@@ -383,10 +448,14 @@ module tb_lrx;
 
     case (mode)
       "random": random_channel($urandom_range(SKEW_MAX, 0), 1'b0, 1'b1);
-      "limit":  random_channel(SKEW_MAX, 1'b1, 1'b0);
+      "limit": random_channel(SKEW_MAX, 1'b1, 1'b0);
       "beyond": random_channel(SKEW_MAX + 1, 1'b1, 1'b0);
-      "zero":   random_channel(0, 1'b0, 1'b0);
-      default:  random_channel($urandom_range(SKEW_MAX, 0), 1'b0, 1'b1);
+      "excursion": random_channel(SKEW_MAX + 1, 1'b1, 1'b0);
+      "slipback", "slipfwd": random_channel($urandom_range(110, 10), 1'b1, 1'b1);
+      "cutjoin": random_channel(0, 1'b0, 1'b1);
+      "jump": random_channel($urandom_range(100, 0), 1'b0, 1'b1);
+      "zero": random_channel(0, 1'b0, 1'b0);
+      default: random_channel($urandom_range(SKEW_MAX, 0), 1'b0, 1'b1);
     endcase
     if (mode == "prbs") prbs_mode = 1'b1;
     $display("mode %s seed %0d valid %0d percent start %0d", mode, seed, valid_percent, start_pos);
@@ -417,6 +486,32 @@ module tb_lrx;
         fail($sformatf("output words claimed alignment with skew %0d", SKEW_MAX + 1));
       if (skew_errors == 0) fail($sformatf("no skew error with skew %0d", SKEW_MAX + 1));
       $display("skew errors %0d, lanes locked %b", skew_errors, lane_lock);
+    end else if (mode == "excursion") begin
+      int late;
+      late = 0;
+      for (int lane = 1; lane < LANES; lane++) if (lane_skew[lane] > lane_skew[late]) late = lane;
+      run_words(45 * LANE_WORDS);
+      if (ever_aligned) fail($sformatf("lane_align was set with skew %0d", SKEW_MAX + 1));
+      if (skew_errors != 1) fail($sformatf("%0d skew errors in one excursion", skew_errors));
+
+      // back to the limit, then one word beyond it again
+      lane_skew[late] -= 1;
+      $display("lane %0d moves ahead by one word to a skew of %0d", late, SKEW_MAX);
+      wait_aligned(45, ok);
+      if (!ok) fail("no alignment within 45 frames at the skew limit");
+      if (skew_errors != 1)
+        fail($sformatf("%0d skew errors after the first excursion", skew_errors));
+      run_words(2 * LANE_WORDS);
+      // its words are wrong until its next FAS
+      check_on = 1'b0;
+      lane_skew[late] += 1;
+      $display("lane %0d slips back by one word to a skew of %0d", late, SKEW_MAX + 1);
+      run_words(45 * LANE_WORDS);
+      idle();
+      repeat (50) @(posedge clk);
+      if (lane_align) fail($sformatf("lane_align kept with skew %0d", SKEW_MAX + 1));
+      if (skew_errors != 2) fail($sformatf("%0d skew errors in two excursions", skew_errors));
+      $display("skew errors %0d over two excursions", skew_errors);
     end else begin
       wait_aligned(23, ok);
       if (!ok) begin
@@ -462,22 +557,120 @@ module tb_lrx;
         end
         restart_check();
       end
-      if (mode == "cutkeep") begin
+      if (mode == "cutkeep" || mode == "prov") begin
         bit dropped;
+        longint held;
         dropped = 1'b0;
         run_words(LANE_WORDS);
         check_on = 1'b0;
         cut_active = 1'b1;
+
+        // From the first lane FAS missed in the cut, words may leave aligned
+        // only for the grace and the read delay, and prov checks that.
+        held = next_fas_due(in_count) + PROV_GRACE + READ_DELAY;
         return_count = in_count + $urandom_range(25 * LANE_WORDS, 5 * LANE_WORDS);
         while (in_count < return_count) begin
           run_words(1);
           if (!lane_align) dropped = 1'b1;
+          if (mode == "prov" && in_count == held) begin
+            last_aligned_pos = -1;
+            check_on = 1'b1;
+          end
         end
         cut_active = 1'b0;
-        $display("lanes return unchanged after %0d lane words", in_count);
-        run_words(LANE_WORDS);
+        $display("lanes return unchanged after %0d lane words, aligned words held from %0d",
+                 in_count, held);
+        wait_output_aligned(21, ok);
+        if (!ok) fail("no aligned words within 21 frames of the return");
         if (dropped || !lane_align) fail("alignment lost over a cut with unchanged lanes");
+        $display("words aligned again %0d lane words after the return", in_count - return_count);
         restart_check();
+      end
+      if (mode == "cutjoin") begin
+        run_words(2 * LANE_WORDS);
+        check_on   = 1'b0;
+        cut_active = 1'b1;
+        run_words($urandom_range(8 * LANE_WORDS, 3 * LANE_WORDS));
+
+        // Every lane comes back 20 words earlier. The lanes that missed their
+        // FAS in the cut relock there in place, while a lane that has not
+        // missed yet still holds its old place and must not feed the group.
+        for (int lane = 0; lane < LANES; lane++) lane_skew[lane] -= 20;
+        $display("lanes return 20 lane words earlier after %0d lane words", in_count);
+        report_channel();
+        cut_active = 1'b0;
+        last_aligned_pos = -1;
+        check_on = 1'b1;
+        return_count = in_count;
+        wait_realigned(22, ok);
+        if (!ok) begin
+          fail("no realignment within 22 frames of the return");
+        end else begin
+          $display("realigned %0d lane words after the return", in_count - return_count);
+        end
+        restart_check();
+      end
+      if (mode == "jump") begin
+        longint first_due;
+        longint held;
+        run_words(LANE_WORDS);
+        check_on = 1'b0;
+
+        // A gap in the line takes 20 words from every lane at once, a cut too
+        // short to cost a FAS. The first lane to reach its FAS relocks, and
+        // the second one shows the cut, after which no lane that still holds
+        // its old place may feed the group.
+        start_pos += 20;
+        first_due = next_fas_due(in_count);
+        held = next_fas_due(first_due + 8) + PROV_GRACE + READ_DELAY;
+        $display("every lane jumps 20 words at %0d, aligned words held from %0d", in_count, held);
+        return_count = in_count;
+        while (in_count < held) run_words(1);
+        last_aligned_pos = -1;
+        check_on = 1'b1;
+        wait_output_aligned(22, ok);
+        if (!ok) fail("no aligned words within 22 frames of the jump");
+        if (!lane_align) fail("alignment lost on a jump inside the buffer");
+        $display("words aligned again %0d lane words after the jump", in_count - return_count);
+        restart_check();
+      end
+      if (mode == "slipback" || mode == "slipfwd") begin
+        int lane;
+        bit dropped;
+        longint slip_count;
+        lane = 0;
+        dropped = 1'b0;
+        run_words(LANE_WORDS);
+        hold_forbidden = 1'b1;
+
+        // the most delayed lane slips back, or the most advanced one forward
+        for (int other = 1; other < LANES; other++) begin
+          if ((mode == "slipback") ? (lane_skew[other] > lane_skew[lane]) :
+              (lane_skew[other] < lane_skew[lane]))
+            lane = other;
+        end
+        slip_lane = lane;
+        slip_open = 1'b1;
+        lane_skew[lane] += (mode == "slipback") ? 1 : -1;
+        $display("lane %0d slips %s by one word", lane, (mode == "slipback") ? "back" : "forward");
+        slip_count = in_count;
+        while (slips == 0 && in_count < slip_count + 21 * LANE_WORDS) begin
+          run_words(1);
+          if (!lane_align) dropped = 1'b1;
+        end
+        return_count = in_count;
+        run_words(READ_DELAY + 60);
+        slip_open = 1'b0;
+        if (slips != 1) fail($sformatf("%0d slips reported", slips));
+        if (dropped || !lane_align) fail("alignment lost on a one-word slip");
+        if (slip_bad_bytes > 2 * (return_count - slip_count + 16))
+          fail($sformatf(
+               "%0d wrong bytes on the slipped lane over %0d lane words",
+               slip_bad_bytes,
+               return_count - slip_count
+               ));
+        $display("relocked %0d lane words after the slip, %0d wrong bytes on lane %0d",
+                 return_count - slip_count, slip_bad_bytes, lane);
       end
       if (mode == "slip") begin
         int lane;
