@@ -233,6 +233,33 @@ module kd_lrx (
     raddr_s2 <= waddr_s1 + read_offset_addr;
   end
 
+  // Error insertion waits for lane alignment, because only then is the word
+  // that carries it counted, and it is given again when alignment ends
+  // before that word was read. A double error waits for a single one in
+  // flight, which it would otherwise overwrite in the same word.
+  reg  inj_single_wait;
+  reg  inj_single_sent;
+  reg  inj_double_wait;
+  reg  inj_double_sent;
+  wire inj_single_send = inj_single_wait && aligned;
+  wire inj_double_send = inj_double_wait && aligned && !inj_single_wait && !inj_single_sent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inj_single_wait <= 1'b0;
+      inj_single_sent <= 1'b0;
+      inj_double_wait <= 1'b0;
+      inj_double_sent <= 1'b0;
+    end else begin
+      inj_single_wait <= inj_ecc_single || (inj_single_wait && !inj_single_send) ||
+          (inj_single_sent && !ev_ecc_corr && !aligned);
+      inj_single_sent <= inj_single_send || (inj_single_sent && !ev_ecc_corr && aligned);
+      inj_double_wait <= inj_ecc_double || (inj_double_wait && !inj_double_send) ||
+          (inj_double_sent && !ev_ecc_uncorr && !aligned);
+      inj_double_sent <= inj_double_send || (inj_double_sent && !ev_ecc_uncorr && aligned);
+    end
+  end
+
   // deskew buffers
   wire [KD_LANE_W*LANES-1:0] lanes_s4;
   wire [          LANES-1:0] err_single_s4;
@@ -248,8 +275,8 @@ module kd_lrx (
       .lane_offset_addr(lane_offset_addr),
       .lane_data_s1    (aligned_s1),
       .lane_feed_s1    (feed_s1),
-      .inj_ecc_single  (inj_ecc_single),
-      .inj_ecc_double  (inj_ecc_double),
+      .inj_ecc_single  (inj_single_send),
+      .inj_ecc_double  (inj_double_send),
       .valid_s2        (valid_s2),
       .raddr_s2        (raddr_s2),
       .data_s4         (lanes_s4),
