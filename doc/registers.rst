@@ -244,6 +244,11 @@ and each bit set gives one pulse to its unit, all in the same ``clk`` cycle.
      - ``FDEC_ECC_DOUBLE``
      - One double-bit error in a decoder row buffer word
 
+A deskew buffer error (bits 3 and 4) goes into the next word written for physical lane 0 once lane
+alignment is declared, and it is counted when that word is read. If lane alignment ends before then,
+the error goes into a later word again, so each insertion counts exactly once, however long the lanes
+take to align. A double error waits until a single error inserted before it has been counted.
+
 A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect when:
 
 - ``CMD_BUSY`` is set (the previous command is still in flight)

@@ -290,7 +290,7 @@ module tb_lrx;
     end
     if (out_data !== expected) begin
       diff_bits = $countones(out_data ^ expected);
-      if (mode == "ecc" && diff_bits == 2 && double_hits == 0) begin
+      if ((mode == "ecc" || mode == "eccwait") && diff_bits == 2 && double_hits == 0) begin
         double_hits++;
       end else begin
         bad_words++;
@@ -466,6 +466,18 @@ module tb_lrx;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
+    // Insertions before lane alignment wait for it, one word each.
+    if (mode == "eccwait") begin
+      run_words(LANE_WORDS);
+      idle();
+      @(posedge clk) inj_single <= 1'b1;
+      @(posedge clk) inj_single <= 1'b0;
+      run_words(3 * LANE_WORDS);
+      idle();
+      @(posedge clk) inj_double <= 1'b1;
+      @(posedge clk) inj_double <= 1'b0;
+    end
+
     if (mode == "prbs") begin
       prbs_flip_at = 3000;
       run_words(6000);
@@ -518,6 +530,9 @@ module tb_lrx;
         fail($sformatf("no alignment within 23 frames, lanes locked %b", lane_lock));
       end else begin
         $display("aligned after %0d lane words (%0d frames)", in_count, in_count / LANE_WORDS);
+      end
+      if (mode == "eccwait") begin
+        run_words(2 * LANE_WORDS);
       end
       if (mode == "ecc") begin
         run_words(LANE_WORDS);
@@ -748,7 +763,7 @@ module tb_lrx;
         fail($sformatf("lock lost: align %b lanes %b", lane_align, lane_lock));
       if (mode != "cut" && mode != "cutsame" && skew_errors != 0)
         fail($sformatf("%0d skew errors", skew_errors));
-      if (mode == "ecc") begin
+      if (mode == "ecc" || mode == "eccwait") begin
         if (ecc_corr != 1 || ecc_uncorr != 1) begin
           fail($sformatf(
                "ECC events: corrected %0d, uncorrectable %0d, expected one each",
