@@ -48,7 +48,11 @@ Receive chain
 The lane unit finds each lane on its own: a bit aligner tries all 16 offsets, a hunter looks for the
 FAS with a valid marker, and the lane locks on it. Each lane writes into its own 128-word deskew buffer
 at its absolute position, and one common read address takes all 20 lanes out together once they are
-locked with distinct identities. A crossbar undoes the permutation and the rotation, and a transpose
+locked with distinct identities. The read address runs two lane words behind the most delayed lane, so
+that lane can slip back one word and relock in place. Every word is stored with a feed mark, which is
+clear once its lane has held only a provisional lock for 64 words, and a word read with any mark clear
+leaves unaligned. Two lane FAS misses in a row are taken as a cut and turn every lock provisional, so
+after a cut no lane feeds the group until it has seen its FAS again. A crossbar undoes the permutation and the rotation, and a transpose
 rebuilds 8 frame words per group. The framer checks the FAS, runs the frame and multiframe state
 machines and descrambles. The decoder buffers two rows plus a few words, which gives its
 Berlekamp-Massey solvers time to finish and the decodability check time to decide before the first
@@ -90,5 +94,5 @@ RAMs
 ----
 
 Every RAM sits behind ``kd_ram_1r1w``, which has a behavioural model for simulation. The deskew buffers
-(20 lanes of 128 x 22 bits) and the decoder's row buffer carry SECDED, and single and double errors can
+(20 lanes of 128 x 23 bits, a lane word and its feed mark) and the decoder's row buffer carry SECDED, and single and double errors can
 be injected from the register map.
