@@ -214,9 +214,10 @@ before its words are held back, because holding back one lane word holds back th
      - Two lane FAS misses in a row, on any lanes and with no lane FAS found at its expected position
        between them, are taken as a cut. Only a lock taken or confirmed since the last cut can count a
        miss. Every lock then becomes provisional and every FAS candidate seen so far is dropped, so a
-       lane can join an alignment again only on a FAS that reaches it after the cut was seen. A gap
-       that takes the same words from every lane is seen in the same way at the second lane FAS after
-       it. A cut shorter than two frames can go unseen and then counts as single misses
+       lane can join an alignment again only on a FAS that reaches it after the cut was seen. A cut
+       can also be seen after its end, when the lanes come back moved and miss their FAS in turn, and
+       a gap that takes the same words from every lane is seen that way at the second lane FAS after
+       it. A cut after which no two misses come in a row counts as single misses
    * - Skew beyond 120
      - The skew error event is raised on the first lock taken or refused against a firm lane more than
        120 lane words away, and not again until lane alignment is next declared, so every excursion
