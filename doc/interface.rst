@@ -209,7 +209,9 @@ before its words are held back, because holding back one lane word holds back th
    * - A lane relocks more than one word away
      - Absorbed as a slip while the lane stays inside the window of the other firm lanes and is at most
        one lane word more delayed than the most delayed lane was when the group aligned. Otherwise the
-       group realigns
+       group realigns. A lane that relocks k words earlier skips k places of its buffer, which still hold
+       what it wrote there 128 places before. Those words leave aligned or not by the rule above, as of
+       the time they were written
    * - Cut
      - Two lane FAS misses in a row, on any lanes and with no lane FAS found at its expected position
        between them, are taken as a cut. Only a lock taken or confirmed since the last cut can count a

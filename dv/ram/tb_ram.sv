@@ -140,9 +140,9 @@ module tb_ram;
   // deskew buffer, decoder row buffer, an exact tile width, a short array
   tb_ram_shape #(
       .DEPTH (128),
-      .WIDTH (22),
+      .WIDTH (23),
       .ADDR_W(7),
-      .NAME  ("128x22")
+      .NAME  ("128x23")
   ) u_deskew (
       .clk   (clk),
       .fill  (fill),
