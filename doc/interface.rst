@@ -190,10 +190,19 @@ skew exceeds 120 is never declared aligned.
 
 While lanes are not aligned the receive chain still produces one word per valid line word, with zero
 data and alignment off, so downstream units and the client see ODU-AIS. While they are aligned, a word
-leaves with alignment on only when each of its 20 lane words was written while its lane held a firm
-lock, or at most 64 lane words after that lock became provisional. Any other word leaves with zero data
-and alignment off, while lane alignment stays declared. The 64 words give a slipped lane time to relock
-before its words are held back, because holding back one lane word holds back the whole word.
+leaves with alignment on only when each of its 20 lane words was fed, and any other word leaves with
+zero data and alignment off while lane alignment stays declared. A lane word is fed when its lane held
+a firm lock as it was written, or a provisional lock in one of these cases:
+
+- the lock became provisional at most 64 lane words before
+- the lock is not older than the last cut (below), and the last lane FAS check that counts towards a
+  cut found its FAS in place
+- the lock is older than the last cut, and since that cut some lock older than it has found its FAS
+  in place
+
+So during a cut no provisional lane is fed, and when the lanes come back in place the flywheel carries
+them again from the first FAS found in place. The 64 words give a slipped lane time to relock before its
+words are held back, because holding back one lane word holds back the whole word.
 
 .. list-table:: Lane faults while aligned
    :header-rows: 1
@@ -214,9 +223,10 @@ before its words are held back, because holding back one lane word holds back th
        the time they were written
    * - Cut
      - Two lane FAS misses in a row, on any lanes and with no lane FAS found at its expected position
-       between them, are taken as a cut. Only a lock taken or confirmed since the last cut can count a
-       miss. Every lock then becomes provisional and every FAS candidate seen so far is dropped, so a
-       lane can join an alignment again only on a FAS that reaches it after the cut was seen. A cut
+       between them, are taken as a cut, which starts at the first of the two. Only a lock taken or
+       confirmed since the last cut can count a miss. Every lock older than the cut then becomes
+       provisional and every FAS candidate seen so far is dropped, so a lane can join an alignment again
+       only on a FAS that reaches it after the cut started. A cut
        can also be seen after its end, when the lanes come back moved and miss their FAS in turn, and
        a gap that takes the same words from every lane is seen that way at the second lane FAS after
        it. A cut after which no two misses come in a row counts as single misses

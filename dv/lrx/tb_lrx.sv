@@ -595,8 +595,9 @@ module tb_lrx;
         cut_active = 1'b0;
         $display("lanes return unchanged after %0d lane words, aligned words held from %0d",
                  in_count, held);
-        wait_output_aligned(21, ok);
-        if (!ok) fail("no aligned words within 21 frames of the return");
+        // the flywheel carries lanes that come back in place
+        wait_output_aligned(2, ok);
+        if (!ok) fail("no aligned words within 2 frames of the return");
         if (dropped || !lane_align) fail("alignment lost over a cut with unchanged lanes");
         $display("words aligned again %0d lane words after the return", in_count - return_count);
         restart_check();

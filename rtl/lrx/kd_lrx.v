@@ -107,6 +107,8 @@ module kd_lrx (
   wire [             LANES-1:0] take_confirm;
   wire                          group_loss;
   wire                          cut;
+  wire                          last_hit;
+  wire                          old_back;
   wire                          aligned;
   wire [         LRX_POS_W-1:0] read_offset;
   wire [  PRBS_ERR_W*LANES-1:0] prbs_bits;
@@ -135,6 +137,8 @@ module kd_lrx (
           .take_confirm   (take_confirm[lane]),
           .group_loss     (group_loss),
           .cut            (cut),
+          .last_hit       (last_hit),
+          .old_back       (old_back),
           .state          (lane_state[2*lane+:2]),
           .lane_id        (lane_id[KD_LANE_ID_W*lane+:KD_LANE_ID_W]),
           .offset         (lane_offset[LRX_POS_W*lane+:LRX_POS_W]),
@@ -201,6 +205,8 @@ module kd_lrx (
       .take_confirm    (take_confirm),
       .group_loss      (group_loss),
       .cut             (cut),
+      .last_hit        (last_hit),
+      .old_back        (old_back),
       .aligned         (aligned),
       .read_offset     (read_offset),
       .ev_skew_err     (ev_skew_err),

@@ -23,6 +23,8 @@ module kd_lrx_lane (
     take_confirm,
     group_loss,
     cut,
+    last_hit,
+    old_back,
     state,
     lane_id,
     offset,
@@ -67,6 +69,8 @@ module kd_lrx_lane (
   input wire take_confirm;
   input wire group_loss;
   input wire cut;
+  input wire last_hit;
+  input wire old_back;
   // lock state
   output reg [1:0] state;
   output reg [KD_LANE_ID_W-1:0] lane_id;
@@ -103,6 +107,11 @@ module kd_lrx_lane (
   reg                     cand_new;
   reg                     confirm_pending;
   reg  [ LRX_GRACE_W-1:0] prov_words;
+  reg                     relocked_in_run;
+
+  // A lane that relocked after the first miss of a cut holds a lock newer
+  // than the cut.
+  wire                    cut_old = cut && !relocked_in_run;
 
   // raw word history
   always @(posedge clk or negedge rst_n) begin
@@ -266,11 +275,11 @@ module kd_lrx_lane (
       if (state == LRX_FIRM) begin
         state_next = LRX_PROV;
       end
-      confirm_next = locked && (misses == 2'd0) && !lock_old && !cut;
-    end else if ((demote || cut) && (state == LRX_FIRM)) begin
+      confirm_next = locked && (misses == 2'd0) && !lock_old && !cut_old;
+    end else if ((demote || cut_old) && (state == LRX_FIRM)) begin
       state_next = LRX_PROV;
     end
-    if (cut) begin
+    if (cut_old) begin
       confirm_next = 1'b0;
     end
     if (fas_hit) begin
@@ -342,12 +351,26 @@ module kd_lrx_lane (
       lock_old <= 1'b0;
     end else if (fas_hit || (commit && commit_relock)) begin
       lock_old <= 1'b0;
-    end else if (cut) begin
+    end else if (cut_old) begin
       lock_old <= 1'b1;
     end
   end
 
-  // provisional words still fed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relocked_in_run <= 1'b0;
+    end else if (commit && commit_relock) begin
+      relocked_in_run <= !last_hit;
+    end else if (last_hit) begin
+      relocked_in_run <= 1'b0;
+    end
+  end
+
+  // A provisional lane feeds the group for its grace, and after that only
+  // while the line looks alive: for a lock older than the last cut once an
+  // old lock has found its FAS in place again, for any other lock while the
+  // last counted FAS check was a hit. This keeps a cut out of the output and
+  // still lets the flywheel carry lanes that come back in place.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prov_words <= {LRX_GRACE_W{1'b0}};
@@ -358,7 +381,8 @@ module kd_lrx_lane (
     end
   end
 
-  assign feed_s1 = (state == LRX_FIRM) || ((state == LRX_PROV) && (prov_words != LRX_PROV_GRACE));
+  assign feed_s1 = (state == LRX_FIRM) ||
+      ((state == LRX_PROV) && ((prov_words != LRX_PROV_GRACE) || (lock_old ? old_back : last_hit)));
 
   assign req_relock = cand_new && (state != LRX_FIRM);
   assign req_confirm = confirm_pending && (state == LRX_PROV);

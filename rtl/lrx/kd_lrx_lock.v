@@ -4,7 +4,7 @@
 // locks and the skew window, and commits it. When all lanes are firm it
 // finds the most delayed one and sets the common read offset behind it.
 // Two lane FAS misses with no hit between them are taken as a cut, which
-// turns every lock provisional.
+// turns every lock older than the cut provisional.
 module kd_lrx_lock (
     clk,
     rst_n,
@@ -36,6 +36,8 @@ module kd_lrx_lock (
     take_confirm,
     group_loss,
     cut,
+    last_hit,
+    old_back,
     aligned,
     read_offset,
     ev_skew_err,
@@ -81,6 +83,8 @@ module kd_lrx_lock (
   output reg [LANES-1:0] take_confirm;
   output reg group_loss;
   output reg cut;
+  output wire last_hit;
+  output reg old_back;
   // group alignment
   output reg aligned;
   output reg [LRX_POS_W-1:0] read_offset;
@@ -181,6 +185,8 @@ module kd_lrx_lock (
   wire any_miss = ((lane_miss_event & ~lane_lock_old) != {LANES{1'b0}});
   wire cut_now = any_miss && !any_hit && (miss_run == 2'd1);
 
+  assign last_hit = (miss_run == 2'd0);
+
   // A conflicting firm lane gives way only to a fresher FAS. A request that
   // meets a cut on its way through is dropped, because its FAS is older.
   wire [LANES-1:0] others = ~({{(LANES - 1) {1'b0}}, 1'b1} << arb_lane);
@@ -264,6 +270,7 @@ module kd_lrx_lock (
       ev_lane_slip    <= 1'b0;
       group_loss      <= 1'b0;
       cut             <= 1'b0;
+      old_back        <= 1'b0;
     end else begin
       commit       <= {LANES{1'b0}};
       demote       <= {LANES{1'b0}};
@@ -285,6 +292,13 @@ module kd_lrx_lock (
       end
       if (cut_now && (arb_state != ST_SCAN)) begin
         arb_abort <= 1'b1;
+      end
+
+      // an old lock found in place shows the line back where it was
+      if (cut_now) begin
+        old_back <= 1'b0;
+      end else if ((lane_hit_event & lane_lock_old) != {LANES{1'b0}}) begin
+        old_back <= 1'b1;
       end
 
       case (arb_state)

@@ -75,10 +75,14 @@ module kd_lrx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ev_skew_err |-> !skew_seen);
 
   // Cuts as the specification defines them, from the lanes' own FAS hits
-  // and misses, and the lanes whose lock is older than the last one.
+  // and misses, the lanes whose lock is older than the last cut, and
+  // whether the line looks alive to a provisional lane.
   logic [19:0] lock_before_cut;
+  logic [19:0] relocked_in_run;
   logic [ 1:0] miss_run;
   logic        cut_seen;
+  logic        cut_q;
+  logic        old_found;
   wire  [19:0] miss_counted = lane_miss & ~lock_before_cut;
 
   assign cut_seen = (miss_counted != '0) && (lane_hit == '0) && (miss_run == 2'd1);
@@ -86,13 +90,21 @@ module kd_lrx_sva (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       miss_run <= 2'd0;
+      cut_q <= 1'b0;
+      old_found <= 1'b0;
       lock_before_cut <= '0;
+      relocked_in_run <= '0;
     end else begin
+      cut_q <= cut_seen;
       if (lane_hit != '0) miss_run <= 2'd0;
       else if (miss_counted != '0 && miss_run != 2'd2) miss_run <= miss_run + 2'd1;
+      if (cut_seen) old_found <= 1'b0;
+      else if ((lane_hit & lock_before_cut) != '0) old_found <= 1'b1;
       for (int lane = 0; lane < 20; lane++) begin
         if (lane_hit[lane] || (commit[lane] && commit_relock)) lock_before_cut[lane] <= 1'b0;
-        else if (cut_seen) lock_before_cut[lane] <= 1'b1;
+        else if (cut_q && !relocked_in_run[lane]) lock_before_cut[lane] <= 1'b1;
+        if (commit[lane] && commit_relock) relocked_in_run[lane] <= (miss_run != 2'd0);
+        else if (miss_run == 2'd0) relocked_in_run[lane] <= 1'b0;
       end
     end
   end
@@ -119,15 +131,16 @@ module kd_lrx_sva (
 
   generate
     for (genvar lane = 0; lane < 20; lane++) begin : g_lane
-      int prov_run;
+      int  prov_run;
+      wire alive = lock_before_cut[lane] ? old_found : (miss_run == 2'd0);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) prov_run <= 0;
-        else if (lane_state[2*lane+:2] != LRX_PROV) prov_run <= 0;
+        else if (lane_state[2*lane+:2] != LRX_PROV || alive) prov_run <= 0;
         else if (in_valid && prov_run < PROV_HELD) prov_run <= prov_run + 1;
       end
 
-      // no aligned word from a lane that has been provisional that long
+      // no aligned word from a lane held back that long
       a_prov_held :
       assert property (@(posedge clk) disable iff (!rst_n)
         in_valid && prov_run >= PROV_HELD && lane_state[2*lane+:2] == LRX_PROV |->
