@@ -49,10 +49,12 @@ The lane unit finds each lane on its own: a bit aligner tries all 16 offsets, a 
 FAS with a valid marker, and the lane locks on it. Each lane writes into its own 128-word deskew buffer
 at its absolute position, and one common read address takes all 20 lanes out together once they are
 locked with distinct identities. The read address runs two lane words behind the most delayed lane, so
-that lane can slip back one word and relock in place. Every word is stored with a feed mark, which is
-clear once its lane has held only a provisional lock for 64 words, and a word read with any mark clear
-leaves unaligned. Two lane FAS misses in a row are taken as a cut and turn every lock provisional, so
-after a cut no lane feeds the group until it has seen its FAS again. A crossbar undoes the permutation and the rotation, and a transpose
+that lane can slip back one word and relock in place. Every word is stored with a feed mark, and a word
+read with any mark clear leaves unaligned. The mark is clear when the lane has held only a provisional
+lock for more than 64 words while the line looks cut, that is while the last lane FAS checks missed.
+Two lane FAS misses in a row are taken as a cut and turn every older lock provisional, so no lane joins
+an alignment on a lock from before the cut, while lanes that come back in place are fed again from the
+first FAS found in place. A crossbar undoes the permutation and the rotation, and a transpose
 rebuilds 8 frame words per group. The framer checks the FAS, runs the frame and multiframe state
 machines and descrambles. The decoder buffers two rows plus a few words, which gives its
 Berlekamp-Massey solvers time to finish and the decodability check time to decide before the first
