@@ -211,8 +211,9 @@ words are held back, because holding back one lane word holds back the whole wor
    * - Fault
      - Response
    * - One lane word inserted into or removed from one lane, group skew still at most 120
-     - The lane relocks at its next FAS and lane alignment stays declared. Only that lane's words are
-       wrong, from the slip up to its relock. A removed word also leaves one stale word of that lane
+     - The lane relocks at its next FAS, at most 8160 lane words after the slip, and lane alignment
+       stays declared. Only that lane's words are wrong, from the slip up to its relock, so the frames
+       in between carry wrong bytes on that lane and a slip just ahead of the lane's FAS costs least. A removed word also leaves one stale word of that lane
        just after the relock. Every other lane's words pass unchanged, and the lane slip event pulses
        once
    * - A lane relocks more than one word away
