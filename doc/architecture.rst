@@ -50,7 +50,13 @@ Receive chain
 The lane unit finds each lane on its own: a bit aligner tries all 16 offsets, a hunter looks for the
 FAS with a valid marker, and the lane locks on it. Each lane writes into its own 128-word deskew buffer
 at its absolute position, and one common read address takes all 20 lanes out together once they are
-locked with distinct identities. A crossbar undoes the permutation and the rotation, and a transpose
+locked with distinct identities. The read address runs two lane words behind the most delayed lane, so
+that lane can slip back one word and relock in place. Every word is stored with a feed mark, and a word
+read with any mark clear leaves unaligned. The mark is clear when the lane has held only a provisional
+lock for more than 64 words while the line looks cut, that is while the last lane FAS checks missed.
+Two lane FAS misses in a row are taken as a cut and turn every older lock provisional, so no lane joins
+an alignment on a lock from before the cut, while lanes that come back in place are fed again from the
+first FAS found in place. A crossbar undoes the permutation and the rotation, and a transpose
 rebuilds 8 frame words per group. The framer checks the FAS, runs the frame and multiframe state
 machines and descrambles. The decoder buffers two rows plus a few words, which gives its
 Berlekamp-Massey solvers time to finish and the decodability check time to decide before the first
@@ -92,8 +98,8 @@ RAMs
 ----
 
 Every RAM sits behind ``kd_ram_1r1w``, which has a behavioural model for simulation. The deskew buffers
-(20 lanes of 128 x 22 bits), the decoder's row buffer and the two security delay buffers (16 x 438 bits
-each, ``kd_sec_dly``) carry SECDED, and single and double errors can be injected from the register map.
-A security delay buffer is written and read on every cycle, so it needs seven 64-bit macro columns for
-its bandwidth although it uses only 16 of their 128 rows. We still prefer that to 6,700 flops a
-direction that toggle on every cycle and cannot report an upset.
+(20 lanes of 128 x 23 bits, a lane word and its feed mark), the decoder's row buffer and the two
+security delay buffers (16 x 438 bits each, ``kd_sec_dly``) carry SECDED, and single and double errors
+can be injected from the register map. A security delay buffer is written and read on every cycle, so
+it needs seven 64-bit macro columns for its bandwidth although it uses only 16 of their 128 rows. We
+still prefer that to 6,700 flops a direction that toggle on every cycle and cannot report an upset.
