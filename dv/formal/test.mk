@@ -1,7 +1,7 @@
 # Formal proofs and their assertion twins in the simulator
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROOFS := secded sync_event mgt_cmd fenc
+FORMAL_PROOFS := secded sync_event mgt_cmd fenc sec_assoc
 
 # kd_sby: proof folder, tasks (all when empty), log name. Passes only when sby exits 0 and every
 # task it started printed a passing DONE line, so a task that never ran or stayed undecided fails.
@@ -43,6 +43,9 @@ formal-mgt_cmd:
 formal-fenc:
 	$(call kd_sby,fenc,,fenc)
 
+formal-sec_assoc:
+	$(call kd_sby,sec_assoc,,sec_assoc)
+
 formal-findings:
 	$(call kd_sby_finding,mgt_cmd,short_reset,mgt_cmd_short_reset)
 	$(call kd_sby_finding,mgt_cmd,short_reset_loss,mgt_cmd_short_reset_loss)
@@ -76,3 +79,8 @@ TESTS += test-formal-fenc
 test-formal-fenc:
 	$(call kd_sim,dv/formal/fenc/tb_fv_fenc.f,tb_fv_fenc,1,,$(BUILD)/test/formal_fenc.log)
 	$(call kd_sim,dv/formal/fenc/tb_fv_fenc.f,tb_fv_fenc,2,+DENSITY=100,$(BUILD)/test/formal_fenc_full_rate.log)
+
+TESTS += test-formal-sec-assoc
+test-formal-sec-assoc:
+	$(call kd_sim,dv/formal/sec_assoc/tb_fv_sec_assoc.f,tb_fv_sec_assoc,1,,$(BUILD)/test/formal_sec_assoc.log)
+	$(call kd_sim,dv/formal/sec_assoc/tb_fv_sec_assoc.f,tb_fv_sec_assoc,2,,$(BUILD)/test/formal_sec_assoc_seed2.log)
