@@ -31,6 +31,9 @@ module kd_ghs (
   `include "kd_aes.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // payload blocks of an SMF, smaller only in the formal proof
+  parameter BLOCKS = KD_GHS_BLOCKS;
+
   input wire clk;
   input wire rst_n;
   input wire zeroize;
@@ -55,7 +58,7 @@ module kd_ghs (
   localparam SLOT_PWR_W = KD_GHS_PWRS * KD_BLK_W;
   localparam PWR_W = KD_SLOTS * SLOT_PWR_W;
   localparam HOLD_W = 64;
-  localparam [KD_GHS_INDEX_W-1:0] TAIL_FIRST = KD_GHS_BLOCKS - KD_GHS_ACCS;
+  localparam [KD_GHS_INDEX_W-1:0] TAIL_FIRST = BLOCKS - KD_GHS_ACCS;
   localparam [KD_GHS_POWER_W-1:0] POWER_MAIN = KD_GHS_ACCS - 1;
   localparam [KD_GHS_ACC_W-1:0] ACC_WRAP = KD_GHS_ACCS;
   localparam AAD_ISSUE_CYCLES = (KD_AAD_BLOCKS + LANES - 1) / LANES;
@@ -290,7 +293,7 @@ module kd_ghs (
       ghs_acc_sum_s1 = {1'b0, ghs_acc_s1} + lane[KD_GHS_ACC_W:0];
       ghs_lane_acc_s1[lane] = (ghs_acc_sum_s1 >= KD_GHS_ACCS) ?
           ghs_acc_sum_s1[KD_GHS_ACC_W-1:0] - ACC_WRAP : ghs_acc_sum_s1[KD_GHS_ACC_W-1:0];
-      ghs_tail_power_s1[lane] = KD_GHS_BLOCKS[KD_GHS_INDEX_W-1:0] - ghs_lane_index_s1[lane];
+      ghs_tail_power_s1[lane] = BLOCKS[KD_GHS_INDEX_W-1:0] - ghs_lane_index_s1[lane];
     end
   end
 
