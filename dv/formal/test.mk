@@ -1,7 +1,7 @@
 # Formal proofs and their assertion twins in the simulator
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROOFS := secded sync_event mgt_cmd fenc sec_assoc
+FORMAL_PROOFS := secded sync_event mgt_cmd fenc sec_assoc ghs
 
 # kd_sby: proof folder, tasks (all when empty), log name. Passes only when sby exits 0 and every
 # task it started printed a passing DONE line, so a task that never ran or stayed undecided fails.
@@ -46,10 +46,14 @@ formal-fenc:
 formal-sec_assoc:
 	$(call kd_sby,sec_assoc,,sec_assoc)
 
+formal-ghs:
+	$(call kd_sby,ghs,prove cover,ghs)
+
 formal-findings:
 	$(call kd_sby_finding,mgt_cmd,short_reset,mgt_cmd_short_reset)
 	$(call kd_sby_finding,mgt_cmd,short_reset_loss,mgt_cmd_short_reset_loss)
 	$(call kd_sby_finding,sync_event,short_reset,sync_event_short_reset)
+	$(call kd_sby_finding,ghs,short_gap,ghs_short_gap)
 
 TESTS += test-formal-secded
 test-formal-secded:
@@ -84,3 +88,8 @@ TESTS += test-formal-sec-assoc
 test-formal-sec-assoc:
 	$(call kd_sim,dv/formal/sec_assoc/tb_fv_sec_assoc.f,tb_fv_sec_assoc,1,,$(BUILD)/test/formal_sec_assoc.log)
 	$(call kd_sim,dv/formal/sec_assoc/tb_fv_sec_assoc.f,tb_fv_sec_assoc,2,,$(BUILD)/test/formal_sec_assoc_seed2.log)
+
+TESTS += test-formal-ghs
+test-formal-ghs:
+	$(call kd_sim,dv/formal/ghs/tb_fv_ghs.f,tb_fv_ghs,1,,$(BUILD)/test/formal_ghs.log)
+	$(call kd_sim,dv/formal/ghs/tb_fv_ghs.f,tb_fv_ghs,2,+DENSITY=100,$(BUILD)/test/formal_ghs_full_rate.log)
