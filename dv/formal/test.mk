@@ -1,7 +1,7 @@
 # Formal proofs and their assertion twins in the simulator
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROOFS := secded sync_event mgt_cmd fenc sec_assoc ghs
+FORMAL_PROOFS := secded sync_event mgt_cmd fenc sec_assoc ghs sec_tx
 
 # kd_sby: proof folder, tasks (all when empty), log name. Passes only when sby exits 0 and every
 # task it started printed a passing DONE line, so a task that never ran or stayed undecided fails.
@@ -49,6 +49,9 @@ formal-sec_assoc:
 formal-ghs:
 	$(call kd_sby,ghs,prove cover,ghs)
 
+formal-sec_tx:
+	$(call kd_sby,sec_tx,,sec_tx)
+
 formal-findings:
 	$(call kd_sby_finding,mgt_cmd,short_reset,mgt_cmd_short_reset)
 	$(call kd_sby_finding,mgt_cmd,short_reset_loss,mgt_cmd_short_reset_loss)
@@ -93,3 +96,8 @@ TESTS += test-formal-ghs
 test-formal-ghs:
 	$(call kd_sim,dv/formal/ghs/tb_fv_ghs.f,tb_fv_ghs,1,,$(BUILD)/test/formal_ghs.log)
 	$(call kd_sim,dv/formal/ghs/tb_fv_ghs.f,tb_fv_ghs,2,+DENSITY=100,$(BUILD)/test/formal_ghs_full_rate.log)
+
+TESTS += test-formal-sec-tx
+test-formal-sec-tx:
+	$(call kd_sim,dv/formal/sec_tx/tb_fv_sec_tx.f,tb_fv_sec_tx,1,,$(BUILD)/test/formal_sec_tx.log)
+	$(call kd_sim,dv/formal/sec_tx/tb_fv_sec_tx.f,tb_fv_sec_tx,2,+DENSITY=100,$(BUILD)/test/formal_sec_tx_full_rate.log)
