@@ -609,6 +609,7 @@ module tb_sec;
   int flag_hdr[int];
   int loss_at[int];
   int loss_len = 200;
+  bit realign_at[int];
   item_t rxin_q[$];
 
   task automatic forge(ref item_t it, input longint unsigned c, input bit slot);
@@ -650,13 +651,27 @@ module tb_sec;
     end
   end
 
+  // words fed back to back around a realignment at the end of an SMF
+  function automatic bit realign_near(item_t it);
+    int f = it.sb[SB_MFAS+:4];
+    int w = it.sb[SB_WIDX+:9];
+    return (realign_at.exists(it.smf) && f == 15 && w >= 400) ||
+        (realign_at.exists(it.smf - 1) && f == 0 && w < 4);
+  endfunction
+
   int feed_count = 0;
   bit rx_hold = 0;
   initial begin
     forever begin
       @(negedge clk);
       rx_in_valid = 0;
-      if (!rx_hold && feed_q.size() != 0 && $urandom_range(99) < rx_pct) begin
+      // a realignment right after the last payload word drops words 402-406 and breaks word 407
+      while (feed_q.size() != 0 && realign_at.exists(feed_q[0].smf) &&
+             feed_q[0].sb[SB_MFAS+:4] == 15 && feed_q[0].sb[SB_WIDX+:9] inside {[402 : 406]}) begin
+        void'(feed_q.pop_front());
+        feed_count++;
+      end
+      if (!rx_hold && feed_q.size() != 0 && ($urandom_range(99) < rx_pct || realign_near(feed_q[0]))) begin
         automatic item_t it = feed_q.pop_front();
         automatic logic [SB_W-1:0] sb = it.sb;
         automatic int f = sb[SB_MFAS+:4];
@@ -670,6 +685,7 @@ module tb_sec;
         if (loss_at.exists(feed_count / SMF_WORDS) && feed_count % SMF_WORDS >= loss_at[feed_count / SMF_WORDS] &&
             feed_count % SMF_WORDS < loss_at[feed_count / SMF_WORDS] + loss_len)
           sb[SB_INF] = 0;
+        if (realign_at.exists(it.smf) && f == 15 && w == 407) sb[SB_BREAK] = 1;
         it.sb = sb;
         rx_in_valid = 1;
         rx_in_data = it.line;

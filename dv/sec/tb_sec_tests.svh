@@ -300,6 +300,20 @@ task automatic run_test(string name);
     end
 
     // loss of frame at the receiver in the middle of an SMF
+    // A realignment right after the last payload word of SMF 2, with every word back to back. The
+    // receiver still decrypts SMF 3 from the headers of SMF 2, so its GHASH starts two cycles
+    // after the last one ended.
+    "realign_end": begin
+      src_pct = 100;
+      rx_pct = 95;
+      realign_at[2] = 1;
+      start_both(0);
+      run_frames(16 * 6);
+      drain();
+      want = '{V_PASS, V_LOST, V_PASS};
+      expect_verdicts(want);
+    end
+
     "loss": begin
       start_both(0);
       loss_at[3] = 3000;

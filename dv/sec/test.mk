@@ -1,7 +1,7 @@
 # association testbench: transmit into receive, with model engines and with kd_aes and kd_ghs
 
 SEC_TESTS := basic full switch rxload rxload_phase secure_on forge_hunt forge_sync forge_switch replay dup nokey empty_slot stale_slot zeroize \
-             break break_tag loss reload reset inj_tag
+             break break_tag loss reload reset inj_tag realign_end
 
 # both controllers start from random register values
 SEC_RAND := $(call kd_rand_init,1,kd_sec_tx) --two-state-module kd_sec_rx

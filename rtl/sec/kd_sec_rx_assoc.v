@@ -254,12 +254,12 @@ module kd_sec_rx_assoc (
     end
   end
 
-  // decision at the start, with readiness checked in the same cycle
+  // decision at the start, void in Loss because the plan predates the cleared headers
   wire plan_replay = plan_pred ? plan_replay_pred : plan_replay_hdr;
   wire start_ready = ready[plan_slot] && !(key_ld && key_ld_slot == plan_slot) && !zeroize;
   reg [1:0] start_kind;
   always @(*) begin
-    if (!plan_has) start_kind = KIND_NOHDR;
+    if (!plan_has || as_state == ST_LOSS) start_kind = KIND_NOHDR;
     else if (!start_ready) start_kind = KIND_NOKEY;
     else if (plan_replay) start_kind = KIND_REPLAY;
     else start_kind = KIND_DEC;
