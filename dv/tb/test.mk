@@ -41,11 +41,19 @@ test-tb-recovery-low: model-lib
 test-tb-recovery-high: model-lib
 	$(call kd_sim,dv/tb/tb.f,tb_otne,11,+TEST=recovery +PHASE_FIRST=8 +PHASE_COUNT=8 $(call kd_rand_init,11,kd_otne),$(BUILD)/tb/recovery_high.log)
 
-# seeded fault campaign on A to B, every fault kind at least twice
+# seeded fault campaign over both directions, every fault kind in each
 TESTS += test-tb-campaign
 
 test-tb-campaign: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,12,+TEST=campaign +FAULTS=16 $(call kd_rand_init,12,kd_otne),$(BUILD)/tb/campaign.log)
+	$(call kd_sim,dv/tb/tb.f,tb_otne,12,+TEST=campaign +FAULTS=40 $(call kd_rand_init,12,kd_otne),$(BUILD)/tb/campaign.log)
+
+# the campaign on further seeds, outside make test (make -k -j2 campaign-seeds CAMPAIGN_SEEDS="...")
+CAMPAIGN_SEEDS ?= 101 102 103 104
+.PHONY: campaign-seeds
+campaign-seeds: $(addprefix campaign-seed-,$(CAMPAIGN_SEEDS))
+
+campaign-seed-%: model-lib
+	$(call kd_sim,dv/tb/tb.f,tb_otne,$*,+TEST=campaign +FAULTS=40 $(call kd_rand_init,$*,kd_otne),$(BUILD)/tb/campaign_seed_$*.log)
 
 # corner cases of the requirements, and the bring-up ladder
 TESTS += test-tb-header-codeword test-tb-tag-codeword test-tb-mfas-codeword test-tb-mfas-jump test-tb-sof test-tb-bringup test-tb-skew test-tb-lof-switch
