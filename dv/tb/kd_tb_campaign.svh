@@ -10,8 +10,12 @@
   localparam int FK_LRX_DOUBLE = 6;
   localparam int FK_FDEC_SINGLE = 7;
   localparam int FK_FDEC_DOUBLE = 8;
-  localparam int FK_CODEWORD = 9;
-  localparam int FAULT_KINDS = 10;
+  localparam int FK_STX_SINGLE = 9;
+  localparam int FK_STX_DOUBLE = 10;
+  localparam int FK_SRX_SINGLE = 11;
+  localparam int FK_SRX_DOUBLE = 12;
+  localparam int FK_CODEWORD = 13;
+  localparam int FAULT_KINDS = 14;
   localparam string FAULT_NAME[FAULT_KINDS] = '{
       "bit errors",
       "burst",
@@ -22,6 +26,10 @@
       "deskew double",
       "row buffer single",
       "row buffer double",
+      "transmit delay single",
+      "transmit delay double",
+      "receive delay single",
+      "receive delay double",
       "overhead codeword"
   };
 
@@ -45,11 +53,14 @@
   int switch_hits[2][3];
   int lane_deck[LANE_KINDS][$];
 
-  // SECDED injections per instance (0 A, 1 B): deskew and row buffer, single then double
-  localparam int ECC_BUFFERS = 2;
+  // SECDED injections per instance (0 A, 1 B): deskew, row buffer, transmit and receive delay
+  // buffers, single then double
+  localparam int ECC_BUFFERS = 4;
   localparam string ECC_COUNTER[ECC_BUFFERS][2] = '{
       '{"LRX_ECC_CORR", "LRX_ECC_UNCORR"},
-      '{"FDEC_ECC_CORR", "FDEC_ECC_UNCORR"}
+      '{"FDEC_ECC_CORR", "FDEC_ECC_UNCORR"},
+      '{"STX_ECC_CORR", "STX_ECC_UNCORR"},
+      '{"SRX_ECC_CORR", "SRX_ECC_UNCORR"}
   };
   int ecc_injected[2][ECC_BUFFERS][2];
 
@@ -281,13 +292,23 @@
         int double_error = (kind - FK_LRX_SINGLE) % 2;
         logic [31:0] bits;
         logic [31:0] status;
-        bit is_a = receiver_is_a;
+        bit is_a = kind == FK_STX_SINGLE || kind == FK_STX_DOUBLE ? !receiver_is_a : receiver_is_a;
         case (kind)
           FK_LRX_SINGLE: bits = tb_otne.u_apb_a.INJ_LRX_ECC_SINGLE;
           FK_LRX_DOUBLE: bits = tb_otne.u_apb_a.INJ_LRX_ECC_DOUBLE;
           FK_FDEC_SINGLE: bits = tb_otne.u_apb_a.INJ_FDEC_ECC_SINGLE;
-          default: bits = tb_otne.u_apb_a.INJ_FDEC_ECC_DOUBLE;
+          FK_FDEC_DOUBLE: bits = tb_otne.u_apb_a.INJ_FDEC_ECC_DOUBLE;
+          FK_STX_SINGLE: bits = tb_otne.u_apb_a.INJ_STX_ECC_SINGLE;
+          FK_STX_DOUBLE: bits = tb_otne.u_apb_a.INJ_STX_ECC_DOUBLE;
+          FK_SRX_SINGLE: bits = tb_otne.u_apb_a.INJ_SRX_ECC_SINGLE;
+          default: bits = tb_otne.u_apb_a.INJ_SRX_ECC_DOUBLE;
         endcase
+
+        // the word hit leaves the transmitter as ODU-LCK, which its line monitor then allows
+        if (kind == FK_STX_DOUBLE) begin
+          if (is_a) tb_otne.u_mon_a.lck_words_allowed++;
+          else tb_otne.u_mon_b.lck_words_allowed++;
+        end
         read_status(is_a, status);
         what = $sformatf("%s error injected at %s, STATUS %08h", FAULT_NAME[kind], is_a ? "A" : "B",
                          status);
@@ -567,6 +588,10 @@
       fail($sformatf("no two passing verdicts %s within 96 frames after the last fault",
                      direction_name(d)));
     wait (rotations_done == 2);
+    $display("campaign: ODU-LCK words left unseen by the line monitors, A %0d, B %0d",
+             tb_otne.u_mon_a.lck_words_allowed, tb_otne.u_mon_b.lck_words_allowed);
+    tb_otne.u_mon_a.lck_words_allowed = 0;
+    tb_otne.u_mon_b.lck_words_allowed = 0;
     tb_otne.u_sb_ab.arm_strict();
     tb_otne.u_sb_ba.arm_strict();
     tb_otne.u_mon_a.arm_strict();

@@ -324,6 +324,21 @@ module kd_tb_line_mon #(
     end
   endfunction
 
+  // ODU-LCK words a checked SMF may carry, one per double error injected into the transmit delay
+  // buffer
+  int lck_words_allowed = 0;
+
+  // every payload byte of the listed words (frame * 408 + word) is ODU-LCK
+  function automatic bit lck_words_only(input int words[$]);
+    foreach (words[i]) begin
+      int fr = words[i] / FRAME_WORDS;
+      for (int pos = WORD_BYTES * (words[i] % FRAME_WORDS);
+           pos < WORD_BYTES * (words[i] % FRAME_WORDS + 1); pos++)
+      if (is_payload(pos) && smf_line[fr][pos] != 8'h55) return 0;
+    end
+    return 1;
+  endfunction
+
   // expected ciphertext and tag of a whole SMF from the client's plaintext
   function automatic void check_smf();
     byte unsigned aad[];
@@ -334,6 +349,8 @@ module kd_tb_line_mon #(
     longint unsigned counter = 0;
     int bad = 0;
     int n = 0;
+    string first_bad;
+    int bad_words[$];
 
     for (int i = 1; i <= 8; i++) counter = (counter << 8) | cur_hdr[i];
     aad  = new[AAD_BYTES];
@@ -354,21 +371,32 @@ module kd_tb_line_mon #(
     for (int r = 0; r < ROWS; r++)
     for (int rb = 16; rb < 3824; rb++) begin
       if (smf_line[fr][r*ROW_BYTES+rb] != text[n]) begin
+        int word = fr * FRAME_WORDS + (r * ROW_BYTES + rb) / WORD_BYTES;
         if (bad == 0)
-          fail($sformatf(
-               "SMF counter %0h frame %0d row %0d column %0d: ciphertext %02x, model %02x",
-               counter,
-               fr,
-               r + 1,
-               rb + 1,
-               smf_line[fr][r*ROW_BYTES+rb],
-               text[n]
-               ));
+          first_bad = $sformatf(
+              "SMF counter %0h frame %0d row %0d column %0d: ciphertext %02x, model %02x",
+              counter,
+              fr,
+              r + 1,
+              rb + 1,
+              smf_line[fr][r*ROW_BYTES+rb],
+              text[n]
+          );
+        if (bad_words.size() == 0 || bad_words[$] != word) bad_words.push_back(word);
         bad++;
       end
       n++;
     end
-    if (bad > 0) begin
+
+    // a word read uncorrectable from the transmit delay buffer leaves as ODU-LCK, and the tag of
+    // its SMF as zero
+    if (bad > 0 && bad_words.size() <= lck_words_allowed && lck_words_only(bad_words)) begin
+      lck_words_allowed -= bad_words.size();
+      $display("%s: SMF counter %0h carries %0d ODU-LCK words from the transmit delay buffer", NAME,
+               counter, bad_words.size());
+      foreach (tag[i]) tag[i] = 0;
+    end else if (bad > 0) begin
+      fail(first_bad);
       fail($sformatf("SMF counter %0h: %0d ciphertext bytes differ", counter, bad));
       if (errors < 12) explain_keystream(key, counter);
     end
