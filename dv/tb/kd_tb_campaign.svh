@@ -164,6 +164,11 @@
     else tb_otne.u_ch_ba.plan_uncorrectable(position / ROW_BYTES, position % ROW_BYTES);
   endtask
 
+  // first counter of a transmit slot, as the line monitor was last told
+  function automatic longint unsigned monitor_start(input int direction, input int slot);
+    return direction == 0 ? tb_otne.u_mon_a.start_ctr[slot] : tb_otne.u_mon_b.start_ctr[slot];
+  endfunction
+
   // lanes are dealt by quarter, so four faults of one kind hit every quarter
   function automatic int next_lane(input int lane_kind);
     int group;
@@ -240,8 +245,8 @@
           longint unsigned loaded[2];
           switch_cut_done[direction] = 1;
           hold_ns = 30000;
-          loaded = direction == 0 ? tb_otne.u_mon_a.start_ctr : tb_otne.u_mon_b.start_ctr;
-          while ((direction == 0 ? tb_otne.u_mon_a.start_ctr : tb_otne.u_mon_b.start_ctr) == loaded)
+          foreach (loaded[slot]) loaded[slot] = monitor_start(direction, slot);
+          while (monitor_start(direction, 0) == loaded[0] && monitor_start(direction, 1) == loaded[1])
             @(posedge tb_otne.clk);
           timing = ", from the key load before a switch";
         end
@@ -439,6 +444,13 @@
           ais_to.push_back(count + SMF_FRAMES - position + 15);
         end
         if (known) begin
+          if (serial <= last_serial)
+            fail($sformatf(
+                 "%s client frame serial %0d delivered after serial %0d",
+                 direction_name(direction),
+                 serial,
+                 last_serial
+                 ));
           last_serial = serial;
           last_count  = count;
         end
