@@ -44,7 +44,7 @@
   localparam int AT_LOF = 2;
   localparam string SWITCH_STATE_NAME[3] = '{"sync", "recovery", "LOF"};
 
-  // RX_STATE value of Sync, as in the model
+  // RX_STATE value of Sync
   localparam int RX_STATE_SYNC = 1;
 
   int campaign_faults = 40;
