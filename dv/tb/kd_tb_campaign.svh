@@ -70,7 +70,7 @@
   bit switch_cut_done[2] = '{0, 0};
   bit campaign_running = 0;
 
-  // sample values of the covergroup
+  // sample values of the covergroups
   int cov_kind;
   int cov_direction;
   int cov_lane_kind;
@@ -192,7 +192,6 @@
     string what;
     bit receiver_is_a = direction == 1;
     int lane;
-    faults_running++;
     cov_kind = kind;
     cov_direction = direction;
     faults_cg.sample();
@@ -524,14 +523,13 @@
   task automatic fault_campaign();
     int plan_kind[$];
     int plan_direction[$];
-    int base_kinds = FAULT_KINDS;
     real frames[2];
     longint last_end;
     logic [31:0] status;
 
     // every kind once in each direction, the faults of one lane twice, the rest drawn at random
     for (int d = 0; d < 2; d++)
-    for (int k = 0; k < base_kinds; k++) begin
+    for (int k = 0; k < FAULT_KINDS; k++) begin
       int copies = k == FK_BURST || k == FK_SLIP || k == FK_CUT_LANE ? 2 : 1;
       repeat (copies) begin
         plan_kind.push_back(k);
@@ -542,7 +540,7 @@
       fail($sformatf("%0d faults asked, the campaign needs %0d to hit every bin", campaign_faults,
                      plan_kind.size()));
     while (plan_kind.size() < campaign_faults) begin
-      plan_kind.push_back($urandom_range(base_kinds - 1));
+      plan_kind.push_back($urandom_range(FAULT_KINDS - 1));
       plan_direction.push_back($urandom_range(1));
     end
     for (int i = plan_kind.size() - 1; i > 0; i--) begin
@@ -576,13 +574,14 @@
     join_none
 
     foreach (plan_kind[n]) begin
+      int number = n + 1;
       int kind = plan_kind[n];
       int direction = plan_direction[n];
       repeat ($urandom_range(2000, 15000) * 425 / 1000) @(posedge tb_otne.clk);
+      faults_running++;
       fork
-        campaign_fault(n + 1, kind, direction);
+        campaign_fault(number, kind, direction);
       join_none
-      #0;
     end
     wait (faults_running == 0);
     last_end = tb_otne.cycle;
