@@ -60,6 +60,10 @@ module kd_tb_line_mon #(
   byte unsigned prev_soh[10];
   int prev_tag_state = 0;  // 0 unknown, 1 computed, 2 zero expected
 
+  // ODU-LCK words (or zero tags) the line may carry, one per double error injected into the
+  // transmit delay buffer
+  int lck_words_allowed = 0;
+
   bit armed = 0;
 
   // frame log for the break checks: MFAS, ODU-AIS, and the 10 security overhead bytes
@@ -175,7 +179,20 @@ module kd_tb_line_mon #(
 
   function automatic void check_soh(int index);
     byte unsigned soh[10];
-    foreach (soh[i]) soh[i] = f[SOH_POS[i]];
+    bit zero_tag = 1;
+    foreach (soh[i]) begin
+      soh[i] = f[SOH_POS[i]];
+      if (soh[i] != 0) zero_tag = 0;
+    end
+
+    // A double error on a word of the FEC area leaves nothing on the line, because the encoder
+    // overwrites that word, but its SMF's tag still goes out as zero.
+    if (index == 0 && prev_tag_state == 1 && lck_words_allowed > 0 && zero_tag &&
+        prev_tag.or() != 0) begin
+      lck_words_allowed--;
+      foreach (prev_tag[i]) prev_tag[i] = 0;
+      $display("%s: zero tag after a transmit delay buffer double error outside the payload", NAME);
+    end
 
     if (index == 0 || index == 1) begin
       for (int i = 0; i < 10; i++) begin
@@ -323,10 +340,6 @@ module kd_tb_line_mon #(
       end
     end
   endfunction
-
-  // ODU-LCK words a checked SMF may carry, one per double error injected into the transmit delay
-  // buffer
-  int lck_words_allowed = 0;
 
   // every payload byte of the listed words (frame * 408 + word) is ODU-LCK
   function automatic bit lck_words_only(input int words[$]);
