@@ -60,6 +60,10 @@ module kd_tb_line_mon #(
   byte unsigned prev_soh[10];
   int prev_tag_state = 0;  // 0 unknown, 1 computed, 2 zero expected
 
+  // ODU-LCK words (or zero tags) the line may carry, one per double error injected into the
+  // transmit delay buffer
+  int lck_words_allowed = 0;
+
   bit armed = 0;
 
   // frame log for the break checks: MFAS, ODU-AIS, and the 10 security overhead bytes
@@ -175,7 +179,20 @@ module kd_tb_line_mon #(
 
   function automatic void check_soh(int index);
     byte unsigned soh[10];
-    foreach (soh[i]) soh[i] = f[SOH_POS[i]];
+    bit zero_tag = 1;
+    foreach (soh[i]) begin
+      soh[i] = f[SOH_POS[i]];
+      if (soh[i] != 0) zero_tag = 0;
+    end
+
+    // A double error on a word of the FEC area leaves nothing on the line, because the encoder
+    // overwrites that word, but its SMF's tag still goes out as zero.
+    if (index == 0 && prev_tag_state == 1 && lck_words_allowed > 0 && zero_tag &&
+        prev_tag.or() != 0) begin
+      lck_words_allowed--;
+      foreach (prev_tag[i]) prev_tag[i] = 0;
+      $display("%s: zero tag after a transmit delay buffer double error outside the payload", NAME);
+    end
 
     if (index == 0 || index == 1) begin
       for (int i = 0; i < 10; i++) begin
@@ -324,6 +341,17 @@ module kd_tb_line_mon #(
     end
   endfunction
 
+  // every payload byte of the listed words (frame * 408 + word) is ODU-LCK
+  function automatic bit lck_words_only(input int words[$]);
+    foreach (words[i]) begin
+      int fr = words[i] / FRAME_WORDS;
+      for (int pos = WORD_BYTES * (words[i] % FRAME_WORDS);
+           pos < WORD_BYTES * (words[i] % FRAME_WORDS + 1); pos++)
+      if (is_payload(pos) && smf_line[fr][pos] != 8'h55) return 0;
+    end
+    return 1;
+  endfunction
+
   // expected ciphertext and tag of a whole SMF from the client's plaintext
   function automatic void check_smf();
     byte unsigned aad[];
@@ -334,6 +362,8 @@ module kd_tb_line_mon #(
     longint unsigned counter = 0;
     int bad = 0;
     int n = 0;
+    string first_bad;
+    int bad_words[$];
 
     for (int i = 1; i <= 8; i++) counter = (counter << 8) | cur_hdr[i];
     aad  = new[AAD_BYTES];
@@ -354,21 +384,32 @@ module kd_tb_line_mon #(
     for (int r = 0; r < ROWS; r++)
     for (int rb = 16; rb < 3824; rb++) begin
       if (smf_line[fr][r*ROW_BYTES+rb] != text[n]) begin
+        int word = fr * FRAME_WORDS + (r * ROW_BYTES + rb) / WORD_BYTES;
         if (bad == 0)
-          fail($sformatf(
-               "SMF counter %0h frame %0d row %0d column %0d: ciphertext %02x, model %02x",
-               counter,
-               fr,
-               r + 1,
-               rb + 1,
-               smf_line[fr][r*ROW_BYTES+rb],
-               text[n]
-               ));
+          first_bad = $sformatf(
+              "SMF counter %0h frame %0d row %0d column %0d: ciphertext %02x, model %02x",
+              counter,
+              fr,
+              r + 1,
+              rb + 1,
+              smf_line[fr][r*ROW_BYTES+rb],
+              text[n]
+          );
+        if (bad_words.size() == 0 || bad_words[$] != word) bad_words.push_back(word);
         bad++;
       end
       n++;
     end
-    if (bad > 0) begin
+
+    // a word read uncorrectable from the transmit delay buffer leaves as ODU-LCK, and the tag of
+    // its SMF as zero
+    if (bad > 0 && bad_words.size() <= lck_words_allowed && lck_words_only(bad_words)) begin
+      lck_words_allowed -= bad_words.size();
+      $display("%s: SMF counter %0h carries %0d ODU-LCK words from the transmit delay buffer", NAME,
+               counter, bad_words.size());
+      foreach (tag[i]) tag[i] = 0;
+    end else if (bad > 0) begin
+      fail(first_bad);
       fail($sformatf("SMF counter %0h: %0d ciphertext bytes differ", counter, bad));
       if (errors < 12) explain_keystream(key, counter);
     end
