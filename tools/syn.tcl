@@ -2,59 +2,10 @@
 
 lassign $argv root out threads
 
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+source [file join [file dirname [info script]] syn_read.tcl]
 
-# libraries, macros last because the first file sets the units
-set libs {}
-foreach group {SIMPLE_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz
-               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
-  lappend libs $lib_dir/asap7sc7p5t_$group
-}
-lappend libs $lib_dir/fakeregfile_128x64.lib
-read_liberty $libs
-
-# the platform's own exclusions: fractional drives, scan and clock-gate cells
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-
-# Sources from the design file list, following -F to nested lists relative to each list.
-proc read_list {path files_var dirs_var} {
-  upvar $files_var files
-  upvar $dirs_var dirs
-  set base [file dirname $path]
-  set handle [open $path]
-  foreach line [split [read $handle] \n] {
-    set line [string trim $line]
-    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-      continue
-    }
-    if {[string match "+incdir+*" $line]} {
-      foreach dir [lrange [split $line +] 2 end] {
-        if {$dir ne ""} {
-          lappend dirs [file normalize [file join $base $dir]]
-        }
-      }
-    } elseif {[string match "-F *" $line] || [string match "-f *" $line]} {
-      read_list [file normalize [file join $base [lindex $line 1]]] files dirs
-    } else {
-      lappend files [file normalize [file join $base $line]]
-    }
-  }
-  close $handle
-}
-
-set files {}
-set dirs {}
-read_list $root/rtl/kd_otne.f files dirs
-
-set options {}
-foreach dir $dirs {
-  lappend options -include $dir
-}
-read_rtl -top kd_otne -define KD_RAM_MACROS {*}$options $files
-set_reset_inputs {rst_n presetn}
-
-# registers keep the polarity of the source, for the equivalence check
-set_design_rules -same_polarity
+kd_read_libraries
+kd_read_design $root kd_otne {rst_n presetn}
 
 set_thread_count $threads
 read_sdc $root/syn/kd_otne.sdc
