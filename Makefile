@@ -6,6 +6,7 @@ export BUILD
 
 include tools/tools.mk
 include tools/syn.mk
+include tools/pnr.mk
 
 MODEL_LIB := $(BUILD)/model/libkdmodel
 PYTHON ?= python3
