@@ -34,7 +34,8 @@ pnr:
 	if [ $$status -ne 0 ]; then echo "FAIL pnr: see $(PNR_OUT)/summary.txt"; exit 1; fi; \
 	echo "pnr passed: $(or $(UNIT),$(PNR_UNITS))"
 
-# One unit: synthesis, layout, report check and equivalence, in that order.
+# One unit: synthesis, layout, report check and equivalence. Equivalence runs
+# after a failed report check as well, and the unit then fails at the end.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "FAIL pnr: no UNIT"; exit 1; }
 	@test -n "$(PNR_LAYOUT)" || { echo "FAIL pnr: layout tool $(PNR) not found"; exit 1; }
@@ -59,8 +60,7 @@ pnr-unit:
 	  rc=$$?; if [ $$rc -ne 0 ]; then tail -n 30 $(UNIT_OUT)/flow.log; echo "FAIL layout of $(UNIT): exit $$rc"; exit 1; fi
 	@echo "report check of $(UNIT)"
 	@$(PYTHON) pnr/check_signoff.py $(UNIT_OUT)/flow/reports/asap7/$(UNIT)/base $(call PNR_CLOCKS,$(UNIT)) \
-	  > $(UNIT_OUT)/check.txt; rc=$$?; cat $(UNIT_OUT)/check.txt; \
-	  if [ $$rc -ne 0 ]; then echo "$(UNIT) FAIL `tail -n 1 $(UNIT_OUT)/check.txt`" > $(UNIT_OUT)/result.txt; exit 1; fi
+	  > $(UNIT_OUT)/check.txt; echo $$? > $(UNIT_OUT)/check.rc; cat $(UNIT_OUT)/check.txt
 	@echo "equivalence of $(UNIT) -> $(UNIT_OUT)/eq/eq.log"
 	@cp $(UNIT_OUT)/syn/$(UNIT).ref.v $(UNIT_OUT)/eq/in/ref.v
 	@if [ -f $(UNIT_OUT)/syn/$(UNIT).ref.v.boxes ]; then cp $(UNIT_OUT)/syn/$(UNIT).ref.v.boxes $(UNIT_OUT)/eq/in/ref.v.boxes; \
@@ -86,6 +86,9 @@ pnr-unit:
 	@cd $(UNIT_OUT)/eq && $(EQ) --config job.yaml > eq.log 2>&1; rc=$$?; tail -n 5 eq.log; \
 	  elapsed=$$(( `date +%s` - `cat $(UNIT_OUT)/start.txt` )); \
 	  if [ $$rc -eq 0 ]; then result=proved; else result=exit_$$rc; fi; \
-	  echo "$(UNIT) `tail -n 1 $(UNIT_OUT)/check.txt` equivalence=$$result seconds=$$elapsed" > $(UNIT_OUT)/result.txt; \
-	  if [ $$rc -ne 0 ]; then echo "FAIL equivalence of $(UNIT): exit $$rc"; exit 1; fi
+	  if [ `cat $(UNIT_OUT)/check.rc` -eq 0 ]; then signoff=pass; else signoff=FAIL; fi; \
+	  echo "$(UNIT) signoff=$$signoff `tr '\n' ' ' < $(UNIT_OUT)/check.txt`equivalence=$$result seconds=$$elapsed" \
+	    > $(UNIT_OUT)/result.txt; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL equivalence of $(UNIT): exit $$rc"; exit 1; fi; \
+	  if [ $$signoff != pass ]; then echo "FAIL sign-off of $(UNIT)"; exit 1; fi
 	@echo "$(UNIT) passed layout and equivalence"
