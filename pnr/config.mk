@@ -14,6 +14,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_rows.tcl
 
 # slow and fast corners
 export CORNER = WC
@@ -48,10 +49,14 @@ export PRE_FINAL_REPORT_TCL = $(PNR_DIR)/reset_release.tcl
 # sign-off figures for the report check
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
 
-# units with macros or many ports need more room
+# Units with macros, or with more ports than the die edge holds at 50
+# percent (kd_ohp has 2,305), get a larger die.
 ifeq ($(UNIT),kd_lrx)
 export CORE_UTILIZATION = 35
 endif
 ifeq ($(UNIT),kd_fdec)
 export CORE_UTILIZATION = 35
+endif
+ifeq ($(UNIT),kd_ohp)
+export CORE_UTILIZATION = 30
 endif
