@@ -35,3 +35,10 @@ SYN_LINT = $(SYN) lint --top $(1) --rules chip --no-latches -f $(2)
 # kd_rand_init: extra simulator arguments that start every register of the named module tree from a
 # random two-state value drawn from the seed, in place of X
 kd_rand_init = --two-state=random:$(1) --two-state-module $(2)
+
+# Gate-level runs start from X with the cell models' timing left out, and
+# the testbench's unscaled delays are read as picoseconds.
+SIM_GL_FLAGS := -nospecify --timescale 1ps/1ps
+
+# kd_sim_threads: extra simulator arguments for a run on several threads
+kd_sim_threads = --threads $(1)
