@@ -1361,6 +1361,10 @@ module kd_tb_tests;
       end
       default: $fatal(1, "unknown test %s", test);
     endcase
+
+    // a shorter checked window, for the gate-level run
+    void'($value$plusargs("FRAMES=%d", frames_wanted));
+    void'($value$plusargs("SMFS=%d", smf_wanted));
     $display("test %s: %0d frames and %0d SMFs each way after link-up", test, frames_wanted,
              smf_wanted);
     $display("%s", tb_otne.u_ch_ab.describe());
