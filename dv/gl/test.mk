@@ -1,0 +1,24 @@
+# Gate-level run of the synthesized netlist (make gl), outside CI
+
+GL_OUT := $(BUILD)/gl
+GL_NETLIST := $(SYN_OUT)/kd_otne.v
+GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS := $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v))
+GL_THREADS ?= 2
+GL_SEED := 2
+GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2
+
+.PHONY: gl
+
+# The netlist is rebuilt whenever the RTL, the constraints or the script change.
+$(GL_NETLIST): $(RTL_SOURCES) $(shell find rtl -name '*.f') syn/kd_otne.sdc tools/syn.tcl
+	$(MAKE) synth || { rm -f $@; exit 1; }
+
+gl: model-lib $(GL_NETLIST)
+	@test -n "$(GL_CELLS)" || { echo "FAIL gl: no ASAP7 cell models in $(GL_CELL_DIR)"; exit 1; }
+	@rm -f $(GL_OUT)/clean.log
+	$(call kd_sim,dv/gl/tb_gl.f,tb_otne,$(GL_SEED),$(GL_ARGS) $(SIM_GL_FLAGS) $(call kd_sim_threads,$(GL_THREADS)) $(GL_NETLIST) $(GL_CELLS),$(GL_OUT)/clean.log)
+	@grep -Eq '^KD-KNOWN control outputs checked on [1-9][0-9]* clk and [1-9][0-9]* pclk cycles, 0 unknown$$' $(GL_OUT)/clean.log || \
+	  { echo "FAIL gl: control outputs not shown known after reset"; exit 1; }
+	@grep '^KD-KNOWN' $(GL_OUT)/clean.log
+	@echo "gate-level run passed: $(GL_OUT)/clean.log"
