@@ -76,3 +76,17 @@ TESTS += test-formal-fenc
 test-formal-fenc:
 	$(call kd_sim,dv/formal/fenc/tb_fv_fenc.f,tb_fv_fenc,1,,$(BUILD)/test/formal_fenc.log)
 	$(call kd_sim,dv/formal/fenc/tb_fv_fenc.f,tb_fv_fenc,2,+DENSITY=100,$(BUILD)/test/formal_fenc_full_rate.log)
+
+# Decoder schedule proof
+
+.PHONY: formal-fdec
+FORMAL_PROOFS += fdec
+formal: formal-fdec
+
+formal-fdec:
+	$(call kd_sby,fdec,prove,fdec)
+
+TESTS += test-formal-fdec
+test-formal-fdec:
+	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,1,,$(BUILD)/test/formal_fdec.log)
+	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,2,+MID_RESETS +DENSITY=100,$(BUILD)/test/formal_fdec_resets.log)
