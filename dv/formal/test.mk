@@ -90,3 +90,22 @@ TESTS += test-formal-fdec
 test-formal-fdec:
 	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,1,,$(BUILD)/test/formal_fdec.log)
 	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,2,+MID_RESETS +DENSITY=100,$(BUILD)/test/formal_fdec_resets.log)
+
+# Deskew and reorder proof, bounded and outside CI (see README)
+
+.PHONY: formal-slow formal-lrx formal-lrx-cover
+formal-slow: formal-lrx
+
+formal-lrx:
+	$(call kd_sby,lrx,bmc,lrx)
+
+formal-lrx-cover:
+	$(call kd_sby,lrx,cover,lrx_cover)
+
+# the lane receiver's own testbench with the deskew checker bound in, in runs that reach alignment
+TESTS += test-formal-lrx
+test-formal-lrx:
+	$(call kd_sim,dv/formal/lrx/tb_fv_lrx.f,tb_lrx,1,+MODE=random +SEED=1 +VALID=82 $(call kd_rand_init,1,kd_lrx),$(BUILD)/test/formal_lrx.log)
+	$(call kd_sim,dv/formal/lrx/tb_fv_lrx.f,tb_lrx,4,+MODE=limit +SEED=4 +VALID=100 $(call kd_rand_init,4,kd_lrx),$(BUILD)/test/formal_lrx_limit.log)
+	$(call kd_sim,dv/formal/lrx/tb_fv_lrx.f,tb_lrx,11,+MODE=slip +SEED=11 +VALID=82 $(call kd_rand_init,11,kd_lrx),$(BUILD)/test/formal_lrx_slip.log)
+	$(call kd_sim,dv/formal/lrx/tb_fv_lrx.f,tb_lrx,9,+MODE=cut +SEED=9 +VALID=82 $(call kd_rand_init,9,kd_lrx),$(BUILD)/test/formal_lrx_cut.log)

@@ -1,0 +1,202 @@
+// Deskew and reorder properties as concurrent assertions, checked against a copy of every lane word
+// written while the group is aligned
+
+// disable iff reads the reset as a plain signal, which lint takes for a
+// synchronous use of an asynchronous reset
+/* verilator lint_off SYNCASYNCNET */
+module kd_fv_lrx_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         valid_s1,
+    input logic [ 16:0] wpos_s1,
+    input logic [ 19:0] lane_lock,
+    input logic [ 99:0] lane_id,
+    input logic [339:0] lane_offset,
+    input logic [139:0] lane_offset_addr,
+    input logic [319:0] aligned_s1,
+    input logic         aligned,
+    input logic         refill,
+    input logic [  7:0] refill_left,
+    input logic [ 16:0] read_offset,
+    input logic         valid_s2,
+    input logic [ 16:0] rpos_s2,
+    input logic         out_valid,
+    input logic [319:0] out_data,
+    input logic [ 69:0] out_sb
+);
+
+  `include "kd_frame.vh"
+  `include "kd_word.vh"
+  `include "kd_lrx.vh"
+
+  localparam LANES = KD_LANES;
+  localparam DIST_MIN = LRX_READ_MARGIN;
+  localparam DIST_MAX = LRX_READ_MARGIN + KD_SKEW_MAX;
+
+  function automatic int line_words(input logic [16:0] pos);
+    line_words = int'(pos[16:9]) * KD_LANE_FRAME_WORDS + int'(pos[8:0]);
+  endfunction
+
+  // the lock's promises, as in the proof
+  function automatic bit promises_kept();
+    promises_kept = aligned && (&lane_lock) && !refill && refill_left == 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int ahead;
+      ahead = line_words(lane_offset[17*lane+:17]) - line_words(read_offset);
+      if (ahead < 0) ahead += KD_LLM_MOD * KD_LANE_FRAME_WORDS;
+      if (lane_id[5*lane+:5] >= LANES || ahead < DIST_MIN || ahead > DIST_MAX ||
+          lane_offset_addr[7*lane+:7] != 7'(line_words(
+              lane_offset[17*lane+:17]
+          ))) begin
+        promises_kept = 1'b0;
+      end
+      for (int other = lane + 1; other < LANES; other++) begin
+        if (lane_id[5*lane+:5] == lane_id[5*other+:5]) promises_kept = 1'b0;
+      end
+    end
+  endfunction
+
+  // steady stretches, each with its own number
+  logic steady_q = 1'b0;
+  logic [99:0] ids_q;
+  logic [339:0] offsets_q;
+  logic [16:0] read_offset_q;
+  int stretch = 0;
+  int stretch_words = 0;
+  logic [15:0] written[LANES][int];
+  int written_in[LANES][int];
+  int read_in[int];
+  int words_checked = 0;
+
+  wire steady_now = rst_n && promises_kept();
+  wire steady = steady_now && steady_q && lane_id == ids_q && lane_offset == offsets_q &&
+      read_offset == read_offset_q;
+
+  always @(posedge clk) begin
+    if (steady_now && !steady) begin
+      stretch++;
+    end
+    steady_q      <= steady_now;
+    ids_q         <= lane_id;
+    offsets_q     <= lane_offset;
+    read_offset_q <= read_offset;
+    if (!steady) begin
+      stretch_words = 0;
+    end else if (valid_s1) begin
+      stretch_words++;
+    end
+
+    if (steady && valid_s1) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int pos;
+        pos = line_words(lrx_pos_add(wpos_s1, lane_offset[17*lane+:17]));
+        written[lane][pos]    = aligned_s1[16*lane+:16];
+        written_in[lane][pos] = stretch;
+      end
+    end
+    if (steady && valid_s2 && stretch_words > KD_GROUP_WORDS) begin
+      read_in[line_words(rpos_s2)] = stretch;
+    end
+  end
+
+  // the lane word read now was written in this stretch, on every lane
+  function automatic bit read_was_written();
+    int pos;
+    pos = line_words(rpos_s2);
+    read_was_written = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!written_in[lane].exists(pos) || written_in[lane][pos] != stretch) begin
+        read_was_written = 1'b0;
+      end
+    end
+  endfunction
+
+  // every lane word in the frame word leaving, that was written and read in this stretch, is in
+  // its own place
+  logic [7:0] out_frame;
+  logic [8:0] out_word;
+  logic       placed;
+  logic       aligned_out;
+  int         placed_words;
+
+  always_comb begin
+    out_frame    = out_sb[KD_SB_FNUM_LSB+:KD_SB_FNUM_W];
+    out_word     = out_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
+    placed       = 1'b1;
+    aligned_out  = 1'b1;
+    placed_words = 0;
+    for (int pair = 0; pair < KD_WORD_BYTES / 2; pair++) begin
+      int group_byte;
+      int slot;
+      int word;
+      int logical;
+      int pos;
+      group_byte = KD_WORD_BYTES * (out_word % 8) + 2 * pair;
+      slot = group_byte / KD_INC_BYTES;
+      word = 8 * (out_word / 8) + (group_byte % KD_INC_BYTES) / 2;
+      logical = (slot + out_frame % LANES) % LANES;
+      pos = int'(out_frame) * KD_LANE_FRAME_WORDS + word;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_id[5*lane+:5] == logical && read_in.exists(
+                pos
+            ) && read_in[pos] == stretch && written_in[lane].exists(
+                pos
+            ) && written_in[lane][pos] == stretch) begin
+          logic [15:0] expected;
+          expected = written[lane][pos];
+          if (out_word == 0 && 2 * pair == KD_FAS_LLM_BYTE - 1) expected[7:0] = KD_OA2;
+          placed_words++;
+          aligned_out = aligned_out && out_sb[KD_SB_LALIGN];
+          if (out_data[KD_WORD_W-1-16*pair-:16] != expected) placed = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && steady && out_valid) begin
+      words_checked += placed_words;
+    end
+  end
+
+  // a run that never held a stretch long enough checked nothing, which must not pass
+  final begin
+    $display("kd_fv_lrx_sva: %0d lane words checked in place", words_checked);
+    if (words_checked == 0) begin
+      $error("no lane word was checked");
+    end
+  end
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady && valid_s2 && stretch_words > DIST_MAX + 1 |-> read_was_written());
+
+  a_word_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) steady && out_valid |-> aligned_out);
+
+  a_word_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) steady && out_valid |-> placed);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind kd_lrx kd_fv_lrx_sva u_fv_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .valid_s1        (valid_s1),
+    .wpos_s1         (wpos_s1),
+    .lane_lock       (lane_lock),
+    .lane_id         (lane_id),
+    .lane_offset     (lane_offset),
+    .lane_offset_addr(lane_offset_addr),
+    .aligned_s1      (aligned_s1),
+    .aligned         (aligned),
+    .refill          (refill),
+    .refill_left     (refill_left),
+    .read_offset     (read_offset),
+    .valid_s2        (valid_s2),
+    .rpos_s2         (rpos_s2),
+    .out_valid       (out_valid),
+    .out_data        (out_data),
+    .out_sb          (out_sb)
+);
