@@ -15,8 +15,6 @@ module kd_fv_lrx_sva (
     input logic [139:0] lane_offset_addr,
     input logic [319:0] aligned_s1,
     input logic         aligned,
-    input logic         refill,
-    input logic [  7:0] refill_left,
     input logic [ 16:0] read_offset,
     input logic         valid_s2,
     input logic [ 16:0] rpos_s2,
@@ -33,13 +31,17 @@ module kd_fv_lrx_sva (
   localparam DIST_MIN = LRX_READ_MARGIN;
   localparam DIST_MAX = LRX_READ_MARGIN + KD_SKEW_MAX;
 
+  // Words read within one buffer length of a relock or of alignment can be held out of alignment
+  // by the receiver's own refill rule, so placement is checked only after that.
+  localparam FED_WORDS = KD_DESKEW_DEPTH + 2;
+
   function automatic int line_words(input logic [16:0] pos);
     line_words = int'(pos[16:9]) * KD_LANE_FRAME_WORDS + int'(pos[8:0]);
   endfunction
 
   // the lock's promises, as in the proof
   function automatic bit promises_kept();
-    promises_kept = aligned && (&lane_lock) && !refill && refill_left == 0;
+    promises_kept = aligned && (&lane_lock);
     for (int lane = 0; lane < LANES; lane++) begin
       int ahead;
       ahead = line_words(lane_offset[17*lane+:17]) - line_words(read_offset);
@@ -94,7 +96,7 @@ module kd_fv_lrx_sva (
         written_in[lane][pos] = stretch;
       end
     end
-    if (steady && valid_s2 && stretch_words > KD_GROUP_WORDS) begin
+    if (steady && valid_s2 && stretch_words > FED_WORDS) begin
       read_in[line_words(rpos_s2)] = stretch;
     end
   end
@@ -191,8 +193,6 @@ bind kd_lrx kd_fv_lrx_sva u_fv_sva (
     .lane_offset_addr(lane_offset_addr),
     .aligned_s1      (aligned_s1),
     .aligned         (aligned),
-    .refill          (refill),
-    .refill_left     (refill_left),
     .read_offset     (read_offset),
     .valid_s2        (valid_s2),
     .rpos_s2         (rpos_s2),
