@@ -97,7 +97,7 @@ test-formal-fdec:
 formal-slow: formal-lrx
 
 formal-lrx:
-	$(call kd_sby,lrx,bmc,lrx)
+	$(call kd_sby,lrx,bmc deskew,lrx)
 
 formal-lrx-cover:
 	$(call kd_sby,lrx,cover,lrx_cover)

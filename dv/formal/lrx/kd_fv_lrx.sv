@@ -93,7 +93,7 @@ module kd_fv_lrx #(
     end
   endgenerate
 
-  // What the lock promises while the group is aligned: every lane locked, on its own logical lane,
+  // What the lock promises while the group is aligned: every lane firm, on its own logical lane,
   // its buffer address matching its line position, and between the read margin and the skew limit
   // ahead of the read pointer.
   wire [KD_LANE_ID_W*LANES-1:0] ids = u_dut.lane_id;
@@ -119,7 +119,7 @@ module kd_fv_lrx #(
         end
       end
 
-      assign lane_ok[lane_gen] = id < LANES && distinct &&
+      assign lane_ok[lane_gen] = u_dut.lane_state[2*lane_gen+:2] == LRX_FIRM && id < LANES && distinct &&
           offset[LRX_POS_W-1:LRX_WORD_W] < KD_LLM_MOD &&
           offset[LRX_WORD_W-1:0] < KD_LANE_FRAME_WORDS &&
           offset_addrs[ADDR_W*lane_gen+:ADDR_W] == line_addr(

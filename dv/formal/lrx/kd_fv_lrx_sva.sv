@@ -10,6 +10,7 @@ module kd_fv_lrx_sva (
     input logic         valid_s1,
     input logic [ 16:0] wpos_s1,
     input logic [ 19:0] lane_lock,
+    input logic [ 39:0] lane_state,
     input logic [ 99:0] lane_id,
     input logic [339:0] lane_offset,
     input logic [139:0] lane_offset_addr,
@@ -39,10 +40,12 @@ module kd_fv_lrx_sva (
     line_words = int'(pos[16:9]) * KD_LANE_FRAME_WORDS + int'(pos[8:0]);
   endfunction
 
-  // the lock's promises, as in the proof
+  // The lock's promises, as in the proof. A stretch also needs every lock firm, because a lane
+  // that has missed its FAS may be cut, and what it writes then is not a line word.
   function automatic bit promises_kept();
     promises_kept = aligned && (&lane_lock);
     for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_state[2*lane+:2] != LRX_FIRM) promises_kept = 1'b0;
       int ahead;
       ahead = line_words(lane_offset[17*lane+:17]) - line_words(read_offset);
       if (ahead < 0) ahead += KD_LLM_MOD * KD_LANE_FRAME_WORDS;
@@ -188,6 +191,7 @@ bind kd_lrx kd_fv_lrx_sva u_fv_sva (
     .valid_s1        (valid_s1),
     .wpos_s1         (wpos_s1),
     .lane_lock       (lane_lock),
+    .lane_state      (lane_state),
     .lane_id         (lane_id),
     .lane_offset     (lane_offset),
     .lane_offset_addr(lane_offset_addr),

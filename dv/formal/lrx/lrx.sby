@@ -9,6 +9,7 @@ bmc: depth 150
 bmc: timeout 7200
 deskew: mode bmc
 deskew: depth 150
+deskew: timeout 7200
 cover: mode cover
 cover: depth 20
 
