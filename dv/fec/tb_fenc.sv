@@ -97,10 +97,7 @@ module tb_fenc;
       sb = SB_W'({$urandom, $urandom, $urandom});
       sb[0] = (widx == 0);
       sb[9:1] = 9'(widx);
-      while (gapped && ($urandom % 100) < 25) begin
-        in_valid <= 1'b0;
-        @(posedge clk);
-      end
+      while (gapped && ($urandom % 100) < 25) idle_cycle();
       in_valid <= 1'b1;
       in_data <= word;
       in_sb <= sb;
@@ -114,7 +111,14 @@ module tb_fenc;
       exp_cycle.push_back($time);
       @(posedge clk);
     end
+  endtask
+
+  // Two nonblocking writes of in_valid in one time step can be committed out of order in the
+  // coverage build, so in_valid is written at most once a cycle and a row ends with no write of
+  // its own.
+  task automatic idle_cycle();
     in_valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   initial begin
@@ -128,12 +132,13 @@ module tb_fenc;
       if (r % 17 == 5) begin
         inj_fec_sym <= 1'b1;
         inj_time = $time;
-        @(posedge clk);
+        idle_cycle();
         inj_fec_sym <= 1'b0;
         // wait until that flip is seen before arming another
         while (inj_time >= 0) @(posedge clk);
       end
     end
+    in_valid <= 1'b0;
     repeat (20) @(posedge clk);
 
     if (exp_data.size() != 0) begin
