@@ -1361,6 +1361,9 @@ module kd_tb_tests;
       end
       default: $fatal(1, "unknown test %s", test);
     endcase
+
+    // +SMFS=n: a shorter checked window, for the coverage runs
+    if ($value$plusargs("SMFS=%d", smf_wanted)) frames_wanted = 16 * smf_wanted;
     $display("test %s: %0d frames and %0d SMFs each way after link-up", test, frames_wanted,
              smf_wanted);
     $display("%s", tb_otne.u_ch_ab.describe());

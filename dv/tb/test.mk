@@ -1,84 +1,51 @@
 # top-level tests: two instances back to back, every register starting from a random value
 
-TESTS += test-tb-line-check test-tb-bypass test-tb-traffic test-tb-clean test-tb-latency test-tb-rotation test-tb-preset test-tb-dreset test-tb-zeroize test-tb-full-valid
+TESTS += test-tb-line-check
 
 test-tb-line-check: model-lib
 	$(call kd_sim,dv/tb/tb_line_check.f,tb_line_check,1,,$(BUILD)/tb/line_check.log)
 
-test-tb-bypass: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,4,+TEST=bypass $(call kd_rand_init,4,kd_otne),$(BUILD)/tb/bypass.log)
+# kd_tb_test: name, seed, plusargs, and the plusargs that shorten its coverage run.
+# One line adds a test to make test and to make coverage, which runs it in dv/cov/test.mk.
+TB_RUNS :=
 
-test-tb-traffic: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,1,+TEST=traffic $(call kd_rand_init,1,kd_otne),$(BUILD)/tb/traffic.log)
+define kd_tb_test
+TESTS += test-tb-$(1)
+TB_RUNS += $(1)
+tb_seed_$(1) := $(2)
+tb_args_$(1) := $(3)
+tb_cov_args_$(1) := $(4)
+.PHONY: test-tb-$(1)
+test-tb-$(1): model-lib
+	$$(call kd_sim,dv/tb/tb.f,tb_otne,$(2),$(3) $$(call kd_rand_init,$(2),kd_otne),$$(BUILD)/tb/$(1).log)
+endef
 
-test-tb-clean: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,2,+TEST=clean $(call kd_rand_init,2,kd_otne),$(BUILD)/tb/clean.log)
-
-test-tb-latency: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,3,+TEST=latency $(call kd_rand_init,3,kd_otne),$(BUILD)/tb/latency.log)
-
-test-tb-rotation: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,5,+TEST=rotation $(call kd_rand_init,5,kd_otne),$(BUILD)/tb/rotation.log)
-
-test-tb-preset: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,6,+TEST=preset $(call kd_rand_init,6,kd_otne),$(BUILD)/tb/preset.log)
-
-test-tb-dreset: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,7,+TEST=dreset $(call kd_rand_init,7,kd_otne),$(BUILD)/tb/dreset.log)
-
-test-tb-zeroize: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,8,+TEST=zeroize $(call kd_rand_init,8,kd_otne),$(BUILD)/tb/zeroize.log)
-
-test-tb-full-valid: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,9,+TEST=clean +FULL_VALID $(call kd_rand_init,9,kd_otne),$(BUILD)/tb/full_valid.log)
+# traffic, clean and bypass windows, latency, key rotation and resets
+$(eval $(call kd_tb_test,bypass,4,+TEST=bypass,+SMFS=4))
+$(eval $(call kd_tb_test,traffic,1,+TEST=traffic,+SMFS=4))
+$(eval $(call kd_tb_test,clean,2,+TEST=clean,+SMFS=4))
+$(eval $(call kd_tb_test,latency,3,+TEST=latency))
+$(eval $(call kd_tb_test,rotation,5,+TEST=rotation,+SMFS=8))
+$(eval $(call kd_tb_test,preset,6,+TEST=preset,+SMFS=4))
+$(eval $(call kd_tb_test,dreset,7,+TEST=dreset,+SMFS=4))
+$(eval $(call kd_tb_test,zeroize,8,+TEST=zeroize,+SMFS=4))
+$(eval $(call kd_tb_test,full-valid,9,+TEST=clean +FULL_VALID,+SMFS=4))
 
 # recovery from a lane cut, the return swept over the 16 frames of the SMF in two runs
-TESTS += test-tb-recovery-low test-tb-recovery-high
-
-test-tb-recovery-low: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,10,+TEST=recovery +PHASE_FIRST=0 +PHASE_COUNT=8 $(call kd_rand_init,10,kd_otne),$(BUILD)/tb/recovery_low.log)
-
-test-tb-recovery-high: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,11,+TEST=recovery +PHASE_FIRST=8 +PHASE_COUNT=8 $(call kd_rand_init,11,kd_otne),$(BUILD)/tb/recovery_high.log)
+$(eval $(call kd_tb_test,recovery-low,10,+TEST=recovery +PHASE_FIRST=0 +PHASE_COUNT=8,+PHASE_COUNT=2))
+$(eval $(call kd_tb_test,recovery-high,11,+TEST=recovery +PHASE_FIRST=8 +PHASE_COUNT=8,+PHASE_COUNT=2))
 
 # seeded fault campaign on A to B, every fault kind at least twice
-TESTS += test-tb-campaign
-
-test-tb-campaign: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,12,+TEST=campaign +FAULTS=16 $(call kd_rand_init,12,kd_otne),$(BUILD)/tb/campaign.log)
+$(eval $(call kd_tb_test,campaign,12,+TEST=campaign +FAULTS=16))
 
 # corner cases of the requirements, and the bring-up ladder
-TESTS += test-tb-header-codeword test-tb-tag-codeword test-tb-mfas-codeword test-tb-mfas-jump test-tb-sof test-tb-bringup test-tb-skew test-tb-lof-switch
-
-test-tb-header-codeword: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,13,+TEST=header-codeword $(call kd_rand_init,13,kd_otne),$(BUILD)/tb/header_codeword.log)
-
-test-tb-tag-codeword: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,14,+TEST=tag-codeword $(call kd_rand_init,14,kd_otne),$(BUILD)/tb/tag_codeword.log)
-
-test-tb-mfas-codeword: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,15,+TEST=mfas-codeword $(call kd_rand_init,15,kd_otne),$(BUILD)/tb/mfas_codeword.log)
-
-test-tb-empty-slot: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,16,+TEST=empty-slot $(call kd_rand_init,16,kd_otne),$(BUILD)/tb/empty_slot.log)
-
-test-tb-mfas-jump: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,17,+TEST=mfas-jump $(call kd_rand_init,17,kd_otne),$(BUILD)/tb/mfas_jump.log)
-
-test-tb-sof: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,18,+TEST=sof +SOF_INDEX=5 $(call kd_rand_init,18,kd_otne),$(BUILD)/tb/sof.log)
-
-test-tb-bringup: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,20,+TEST=bringup $(call kd_rand_init,20,kd_otne),$(BUILD)/tb/bringup.log)
-
-test-tb-skew: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,21,+TEST=skew $(call kd_rand_init,21,kd_otne),$(BUILD)/tb/skew.log)
-
-test-tb-lof-switch: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,22,+TEST=lof-switch $(call kd_rand_init,22,kd_otne),$(BUILD)/tb/lof_switch.log)
-
-# a switch to a slot that is empty at the receiver, and a break inside frame 0
-TESTS += test-tb-empty-slot test-tb-sof-tag
-
-test-tb-sof-tag: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,19,+TEST=sof +SOF_INDEX=0 $(call kd_rand_init,19,kd_otne),$(BUILD)/tb/sof_tag.log)
+$(eval $(call kd_tb_test,header-codeword,13,+TEST=header-codeword))
+$(eval $(call kd_tb_test,tag-codeword,14,+TEST=tag-codeword))
+$(eval $(call kd_tb_test,mfas-codeword,15,+TEST=mfas-codeword))
+$(eval $(call kd_tb_test,empty-slot,16,+TEST=empty-slot))
+$(eval $(call kd_tb_test,mfas-jump,17,+TEST=mfas-jump))
+$(eval $(call kd_tb_test,sof,18,+TEST=sof +SOF_INDEX=5))
+$(eval $(call kd_tb_test,sof-tag,19,+TEST=sof +SOF_INDEX=0))
+$(eval $(call kd_tb_test,bringup,20,+TEST=bringup,+SMFS=4))
+$(eval $(call kd_tb_test,skew,21,+TEST=skew,+SMFS=4))
+$(eval $(call kd_tb_test,lof-switch,22,+TEST=lof-switch))
