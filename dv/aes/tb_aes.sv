@@ -18,7 +18,11 @@ module tb_aes;
   localparam TAGS = 13;
 
   logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
+  logic                      rst_n = 1'b1;
+
+  // reset falls just after time zero, so that it resets the random start state before the
+  // first clock edge
+  initial #0.1 rst_n = 1'b0;
   logic                      zeroize = 1'b0;
   logic                      key_ld = 1'b0;
   logic                      key_ld_slot = 1'b0;

@@ -13,7 +13,11 @@ module tb_fdec;
   localparam PHASES = 6;
 
   reg               clk = 1'b0;
-  reg               rst_n = 1'b0;
+  reg               rst_n = 1'b1;
+
+  // reset falls just after time zero, so that it resets the random start state before the
+  // first clock edge
+  initial #0.1 rst_n = 1'b0;
   reg               cfg_corr_en = 1'b1;
   reg               inj_ecc_single = 1'b0;
   reg               inj_ecc_double = 1'b0;

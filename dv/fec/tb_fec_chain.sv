@@ -12,7 +12,11 @@ module tb_fec_chain;
   localparam RATE = 2000;  // per 100,000 symbols
 
   reg               clk = 1'b0;
-  reg               rst_n = 1'b0;
+  reg               rst_n = 1'b1;
+
+  // reset falls just after time zero, so that it resets the random start state before the
+  // first clock edge
+  initial #0.1 rst_n = 1'b0;
   reg               in_valid = 1'b0;
   reg  [WORD_W-1:0] in_data = '0;
   reg  [  SB_W-1:0] in_sb = '0;

@@ -21,7 +21,11 @@ module tb_frm;
   localparam SB_BREAK = 29;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
+
+  // reset falls just after time zero, so that it resets the random start state before the
+  // first clock edge
+  initial #0.1 rst_n = 1'b0;
   always #1.176 clk = ~clk;
 
   reg [15:0] cfg_lof_set = 16'd3;

@@ -10,7 +10,11 @@ module tb_ltx;
   localparam LATENCY_BUDGET = 16;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
+
+  // reset falls just after time zero, so that it resets the random start state before the
+  // first clock edge
+  initial #0.1 rst_n = 1'b0;
   always #1.176 clk = ~clk;
 
   reg cfg_prbs_en = 1'b0;

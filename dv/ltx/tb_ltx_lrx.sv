@@ -12,7 +12,11 @@ module tb_ltx_lrx;
   localparam LOCK_FRAMES = 30;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
+
+  // reset falls just after time zero, so that it resets the random start state before the
+  // first clock edge
+  initial #0.1 rst_n = 1'b0;
   always #1.176 clk = ~clk;
 
   reg in_valid = 1'b0;

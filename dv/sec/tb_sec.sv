@@ -32,7 +32,11 @@ module tb_sec;
   } verdict_e;
 
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_n = 1;
+
+  // reset falls just after time zero, so that it resets the random start state before the
+  // first clock edge
+  initial #0.1 rst_n = 1'b0;
   always #1 clk = ~clk;
 
   // configuration and commands
