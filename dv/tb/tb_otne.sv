@@ -5,8 +5,8 @@ module tb_otne;
   // clocks: 425 MHz datapath, 100 MHz management, unrelated phases
   logic   clk = 0;
   logic   pclk = 0;
-  logic   rst_n = 0;
-  logic   presetn = 0;
+  logic   rst_n = 1;
+  logic   presetn = 1;
   longint cycle = 0;
 
   // delays are in picoseconds, and no file sets a timescale, so all share the default unit
@@ -16,6 +16,15 @@ module tb_otne;
     forever #5000 pclk = ~pclk;
   end
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Both resets fall just after time zero, ahead of the first clock edges. An asynchronous reset
+  // acts on its falling edge, and a reset that starts low has none in a two-state simulation, so
+  // registers that start from a random value would otherwise keep it until their clock runs.
+  initial begin
+    #1;
+    rst_n = 0;
+    presetn = 0;
+  end
 
   // a reset of one domain of one instance alone, on top of the common start
   bit a_datapath_reset = 0;
