@@ -53,6 +53,30 @@ def excluded(key, rules):
     return False
 
 
+def read_plan(path):
+    """Cover point names in the last column of the test plan's table."""
+    names = []
+    in_table = False
+    rules = 0
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            if re.match(r"^=+(\s+=+)+\s*$", text):
+                rules += 1
+                in_table = rules in (2,)
+                continue
+            if in_table and text.strip():
+                cell = re.split(r"\s{2,}", text.strip())[-1]
+                names += [name for name in re.findall(r"[a-z][a-z0-9_]+", cell) if "_" in name]
+    if not names:
+        sys.exit(f"{path}: no cover points found in the table")
+    return names
+
+
+def read_declared(path):
+    with open(path, encoding="utf-8") as handle:
+        return re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M)
+
+
 def is_rtl(name):
     return name.startswith("rtl/") and not name.endswith("_sva.sv")
 
@@ -71,6 +95,8 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--missed", default=None, help="write the points never hit here")
+    parser.add_argument("--testplan", required=True)
+    parser.add_argument("--points", required=True)
     args = parser.parse_args()
 
     points = read_points(args.merged)
@@ -120,10 +146,25 @@ def main():
         if not rule["used"]:
             print(f"warning: exclusion {rule['file']}:{rule['line']} matches no point")
 
-    if covers:
-        print("\ncover points")
-        for name, source, line, count in covers:
-            print(f"  {'hit ' if count else 'MISS'} {count:10} {name} ({source}:{line})")
+    # Every point of the test plan must be declared, built into a run and hit.
+    plan = read_plan(args.testplan)
+    declared = read_declared(args.points)
+    counts = collections.Counter()
+    for name, _, _, count in covers:
+        counts[name] = max(counts[name], count)
+    cover_failures = []
+    for name in plan:
+        if name not in declared:
+            cover_failures.append(f"{name} is in the test plan but not in {args.points}")
+        elif name not in counts:
+            cover_failures.append(f"{name} is in no run")
+        elif not counts[name]:
+            cover_failures.append(f"{name} was never hit")
+    print("\ncover points")
+    for name, source, line, count in covers:
+        print(f"  {'hit ' if count else 'MISS'} {count:10} {name} ({source}:{line})")
+    for text in cover_failures:
+        print(f"FAIL cover point {text}")
 
     if args.missed:
         with open(args.missed, "w", encoding="utf-8") as handle:
@@ -132,7 +173,11 @@ def main():
     if line_pct < args.min or branch_pct < args.min:
         print(f"FAIL coverage below {args.min:.0f}% (lines {line_pct:.1f}%, branches {branch_pct:.1f}%)")
         return 1
-    print(f"coverage passes: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+    if cover_failures:
+        print(f"FAIL {len(cover_failures)} of the {len(plan)} cover points of the test plan")
+        return 1
+    print(f"coverage passes: lines {line_pct:.1f}%, branches {branch_pct:.1f}%,"
+          f" {len(plan)} cover points of the test plan hit")
     return 0
 
 

@@ -2,13 +2,17 @@
 
 COV_BUILD := $(BUILD)/cov
 COV_MIN := 90
-COV_JOBS ?= 2
-COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user -fno-inline \
-	-j $(COV_JOBS) -f dv/cov/verilator.f -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+COV_OPT ?= -O1
+COV_TIMEOUT ?= 2400
+
+# Verilation and compilation are separate steps, so that every bench compiles under the
+# jobserver of the make that runs coverage and make -j bounds all compile jobs together.
+COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -fno-inline \
+	--output-split 20000 --output-split-cfuncs 5000 -f dv/cov/verilator.f \
 	-LDFLAGS $(abspath $(MODEL_LIB)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))
 
-# testbenches: file list and top
-COV_BENCHES := aes fenc fdec fec_chain frm frm_chain lrx ltx ltx_lrx mgt ohp sec tb line_check
+# testbenches: file list and top; tb is the top-level bench shared by every top-level run
+COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain lrx ltx ltx_lrx mgt ohp sec line_check
 cov_list_aes := dv/aes/tb_aes.f
 cov_list_fenc := dv/fec/tb_fenc.f
 cov_list_fdec := dv/fec/tb_fdec.f
@@ -24,16 +28,18 @@ cov_list_sec := dv/sec/tb_sec.f
 cov_list_tb := dv/tb/tb.f
 cov_list_line_check := dv/tb/tb_line_check.f
 cov_top = $(if $(filter tb,$(1)),tb_otne,tb_$(1))
+cov_control_tb := dv/cov/top.vlt
 
-# runs: bench-tag, with the seed and arguments of the matching simulator run
-COV_RUNS = aes-1 aes-2 fdec-1 fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
+# Runs are named bench-tag. The top-level runs are every test of dv/tb/test.mk (TB_RUNS), with
+# its seed and plusargs and, ahead of them, the plusargs that shorten it. The unit runs repeat
+# the seeds and plusargs of their simulator runs.
+COV_UNIT_RUNS = aes-1 aes-2 fenc-1 fdec-1 fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
 	ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
-	tb-bypass tb-traffic tb-clean tb-latency tb-rotation tb-preset tb-dreset \
 	$(addprefix lrx-,$(LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
+COV_RUNS = $(addprefix tb-,$(TB_RUNS)) $(COV_UNIT_RUNS)
 
-# tb_fenc stops at word 144 in Verilator (data and sideband from the second row on) and passes
-# in the simulator, so its run is reported and kept out of the figure until that is understood.
-COV_XFAIL := fenc-1
+# runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
+COV_XFAIL :=
 
 cov_bench = $(firstword $(subst -, ,$(1)))
 cov_tag = $(patsubst $(call cov_bench,$(1))-%,%,$(1))
@@ -41,14 +47,10 @@ cov_tag = $(patsubst $(call cov_bench,$(1))-%,%,$(1))
 cov_seed_frm-scr := 1
 cov_seed_frm-txg := 2
 cov_seed_frm-rx := 3
-cov_seed_tb-bypass := 4
-cov_seed_tb-traffic := 1
-cov_seed_tb-clean := 2
-cov_seed_tb-latency := 3
-cov_seed_tb-rotation := 5
-cov_seed_tb-preset := 6
-cov_seed_tb-dreset := 7
-cov_seed = $(or $(cov_seed_$(1)),$(if $(filter lrx,$(call cov_bench,$(1))),$(call lrx_arg,2,$(call cov_tag,$(1)))),$(if $(filter sec line_check,$(call cov_bench,$(1))),1),$(call cov_tag,$(1)))
+cov_seed = $(or $(cov_seed_$(1)),$(cov_seed_by_bench))
+cov_seed_by_bench = $(if $(filter tb,$(call cov_bench,$(1))),$(tb_seed_$(call cov_tag,$(1))),$(if \
+	$(filter lrx,$(call cov_bench,$(1))),$(call lrx_arg,2,$(call cov_tag,$(1))),$(if \
+	$(filter sec line_check,$(call cov_bench,$(1))),1,$(call cov_tag,$(1)))))
 
 cov_args_frm-scr := +SEED=1 +PART=scr
 cov_args_frm-txg := +SEED=2 +PART=txg
@@ -56,44 +58,73 @@ cov_args_frm-rx := +SEED=3 +PART=rx
 cov_args_lrx = +MODE=$(call lrx_arg,1,$(1)) +SEED=$(call lrx_arg,2,$(1)) +VALID=$(call lrx_arg,3,$(1)) \
 	$(if $(call lrx_arg,4,$(1)),+START=$(call lrx_arg,4,$(1)) +FRAMES=12)
 cov_args = $(or $(cov_args_$(1)),$(call cov_args_by_bench,$(call cov_bench,$(1)),$(call cov_tag,$(1))))
-cov_args_by_bench = $(if $(filter lrx,$(1)),$(call cov_args_lrx,$(2)),$(if $(filter sec tb,$(1)),+TEST=$(2),$(if $(filter $(COV_SEEDED),$(1)),+SEED=$(2))))
+cov_args_by_bench = $(if $(filter tb,$(1)),$(tb_cov_args_$(2)) $(tb_args_$(2)),$(if \
+	$(filter lrx,$(1)),$(call cov_args_lrx,$(2)),$(if $(filter sec,$(1)),+TEST=$(2),$(if \
+	$(filter $(COV_SEEDED),$(1)),+SEED=$(2)))))
 COV_SEEDED := aes frm_chain ltx ltx_lrx mgt ohp
 
-.PHONY: coverage coverage-build
+# Every register and every testbench variable without an initializer starts from a random value
+# drawn from the run's seed, as the simulator runs start the design. The output is line-buffered,
+# so the log of a run cut off by COV_TIMEOUT shows how far it got.
+cov_run = stdbuf -oL $(1) +verilator+rand+reset+2 +verilator+seed+$(call cov_seed,$(2)) $(call cov_args,$(2))
+
+.PHONY: coverage coverage-build FORCE
 .SECONDEXPANSION:
+.PRECIOUS: $(COV_BUILD)/obj/%/sim $(COV_BUILD)/command/%
 
 coverage-build: $(addprefix $(COV_BUILD)/obj/,$(addsuffix /sim,$(COV_BENCHES)))
 
-# Any source change rebuilds every bench. Verilator redoes a whole build whenever its options differ,
-# so the benches are not rebuilt for a change of COV_JOBS alone.
-COV_SOURCES := $(shell find rtl dv -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' -o -name '*.f')
+# A bench is rebuilt when one of the files Verilator read for it changes, as its dependency file
+# lists them, or when its commands change, which a stamp of them shows.
+-include $(wildcard $(COV_BUILD)/dep/*.d)
 
-$(COV_BUILD)/obj/%/sim: $(COV_SOURCES) dv/cov/test.mk | model-lib
-	@mkdir -p $(COV_BUILD)/log $(@D)
+cov_build_command = $(COV_VERILATE) $(cov_control_$(1)) -f $(cov_list_$(1)) --top-module $(call cov_top,$(1)) $(COV_OPT)
+
+FORCE:
+
+$(COV_BUILD)/command/%: FORCE
+	@mkdir -p $(@D)
+	@echo '$(call cov_build_command,$*)' > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% | model-lib
+	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
+	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
-	@$(COV_VERILATOR) -f $(cov_list_$*) dv/cov/kd_cov_points.sv --top-module $(call cov_top,$*) -Mdir $(@D) -o sim \
-	  > $(COV_BUILD)/log/build_$*.log 2>&1 || { grep -m 10 '%Error' $(COV_BUILD)/log/build_$*.log; \
-	  echo "FAIL coverage build $*"; exit 1; }
+	@start=$$(date +%s); $(COV_VERILATE) $(cov_control_$*) -f $(cov_list_$*) dv/cov/kd_cov_points.sv --top-module $(call cov_top,$*) \
+	  -Mdir $(@D) -o sim > $(COV_BUILD)/log/build_$*.log 2>&1 || { grep -m 10 '%Error' $(COV_BUILD)/log/build_$*.log; \
+	  echo "FAIL coverage build $*"; exit 1; }; \
+	  echo "verilated in $$(( $$(date +%s) - start )) s" >> $(COV_BUILD)/log/build_$*.log
+	@sed 's/^[^:]*: *//' $(@D)/V$(call cov_top,$*)__ver.d | tr ' ' '\n' | grep . | sort -u > $(@D)/inputs
+	@{ echo "$@: $$(tr '\n' ' ' < $(@D)/inputs)"; sed 's/$$/:/' $(@D)/inputs; } > $(COV_BUILD)/dep/$*.d
+	@echo "compile $*"
+	@start=$$(date +%s); $(MAKE) --no-print-directory -C $(@D) -f V$(call cov_top,$*).mk \
+	  -f $(CURDIR)/dv/cov/compile.mk OPT_FAST=$(COV_OPT) sim >> $(COV_BUILD)/log/build_$*.log 2>&1 || \
+	  { grep -m 10 -i 'error' $(COV_BUILD)/log/build_$*.log; echo "FAIL coverage build $*"; exit 1; }; \
+	  echo "compiled in $$(( $$(date +%s) - start )) s" >> $(COV_BUILD)/log/build_$*.log
 
-$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim
+# A run passes as in make test, by exit code 0 and a KD-PASS line, within COV_TIMEOUT seconds.
+$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(MODEL_LIB).so $(wildcard dv/*/test.mk)
 	@mkdir -p $(@D) $(COV_BUILD)/log
 	@echo "coverage run $*"
-	@$< +verilator+seed+$(call cov_seed,$*) \
-	  +verilator+coverage+file+$@.part $(call cov_args,$*) > $(COV_BUILD)/log/$*.log 2>&1; rc=$$?; \
+	@start=$$(date +%s); timeout $(COV_TIMEOUT) $(call cov_run,$<,$*) +verilator+coverage+file+$@.part \
+	  > $(COV_BUILD)/log/$*.log 2>&1; rc=$$?; \
+	  echo "ran in $$(( $$(date +%s) - start )) s, exit $$rc" >> $(COV_BUILD)/log/$*.log; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^KD-PASS' $(COV_BUILD)/log/$*.log; then \
 	    tail -n 5 $(COV_BUILD)/log/$*.log; echo "FAIL coverage run $* (exit $$rc)"; exit 1; fi
 	@mv $@.part $@
 
 $(COV_BUILD)/xfail/%: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim
 	@mkdir -p $(COV_BUILD)/log
-	@$< +verilator+seed+$(call cov_seed,$*) $(call cov_args,$*) > $(COV_BUILD)/log/$*.log 2>&1; rc=$$?; \
+	@timeout $(COV_TIMEOUT) $(call cov_run,$<,$*) > $(COV_BUILD)/log/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q '^KD-PASS' $(COV_BUILD)/log/$*.log; then \
 	    echo "XPASS coverage run $* (listed as a known issue, now passes)"; \
 	  else echo "XFAIL coverage run $* (known issue, see README)"; fi
 
-coverage: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_RUNS))) $(addprefix $(COV_BUILD)/xfail/,$(COV_XFAIL))
+coverage: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_RUNS))) $$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL))
 	@verilator_coverage --write $(COV_BUILD)/merged.dat $(filter %.dat,$^)
 	@rm -rf $(COV_BUILD)/annotated
 	@verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null
-	@$(PYTHON) dv/cov/cov_report.py --exclude dv/cov/exclude.txt --min $(COV_MIN) \
+	@$(PYTHON) dv/cov/cov_report.py --exclude dv/cov/exclude.txt --testplan dv/cov/testplan.rst \
+	  --points dv/cov/kd_cov_points.sv --min $(COV_MIN) --missed $(COV_BUILD)/missed.txt \
 	  $(COV_BUILD)/merged.dat > $(COV_BUILD)/report.txt; rc=$$?; cat $(COV_BUILD)/report.txt; exit $$rc

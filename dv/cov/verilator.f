@@ -1,8 +1,8 @@
 +define+KD_DPI_FIXED
 +incdir+dv/model
 --timescale 1ns/1ps
---x-assign 0
---x-initial 0
+--x-assign unique
+--x-initial unique
 -Wno-fatal
 -Wno-lint
 -Wno-style

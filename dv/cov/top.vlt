@@ -1,0 +1,10 @@
+`verilator_config
+
+// The top-level bench leaves the insides of the GF and S-box functions uncounted. Their branches
+// turn on data bits, so counting them costs a mispredicted branch per bit in every instance on
+// every cycle, several times the run time of the rest. The aes, fenc and fdec unit benches count
+// these lines in full.
+coverage_off -file "rtl/sec/kd_aes_sbox.v"
+coverage_off -file "rtl/sec/kd_aes_round.v" -lines 13-18
+coverage_off -file "rtl/sec/kd_ghs_mul.v" -lines 49-67
+coverage_off -file "rtl/include/kd_fec.vh" -lines 35-54
