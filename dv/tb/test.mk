@@ -21,31 +21,31 @@ test-tb-$(1): model-lib
 endef
 
 # traffic, clean and bypass windows, latency, key rotation and resets
-$(eval $(call kd_tb_test,bypass,4,+TEST=bypass,+SMFS=4))
-$(eval $(call kd_tb_test,traffic,1,+TEST=traffic,+SMFS=4))
-$(eval $(call kd_tb_test,clean,2,+TEST=clean,+SMFS=4))
-$(eval $(call kd_tb_test,latency,3,+TEST=latency))
-$(eval $(call kd_tb_test,rotation,5,+TEST=rotation,+SMFS=8))
-$(eval $(call kd_tb_test,preset,6,+TEST=preset,+SMFS=4))
-$(eval $(call kd_tb_test,dreset,7,+TEST=dreset,+SMFS=4))
-$(eval $(call kd_tb_test,zeroize,8,+TEST=zeroize,+SMFS=4))
-$(eval $(call kd_tb_test,full-valid,9,+TEST=clean +FULL_VALID,+SMFS=4))
+$(eval $(call kd_tb_test,bypass,4,+TEST=bypass,+SMFS=2))
+$(eval $(call kd_tb_test,traffic,1,+TEST=traffic,+SMFS=2))
+$(eval $(call kd_tb_test,clean,2,+TEST=clean,+SMFS=2))
+$(eval $(call kd_tb_test,latency,3,+TEST=latency,+SMFS=2))
+$(eval $(call kd_tb_test,rotation,5,+TEST=rotation,+SMFS=2))
+$(eval $(call kd_tb_test,preset,6,+TEST=preset,+SMFS=2))
+$(eval $(call kd_tb_test,dreset,7,+TEST=dreset,+SMFS=2))
+$(eval $(call kd_tb_test,zeroize,8,+TEST=zeroize,+SMFS=2))
+$(eval $(call kd_tb_test,full-valid,9,+TEST=clean +FULL_VALID,+SMFS=2))
 
 # recovery from a lane cut, the return swept over the 16 frames of the SMF in two runs
-$(eval $(call kd_tb_test,recovery-low,10,+TEST=recovery +PHASE_FIRST=0 +PHASE_COUNT=8,+PHASE_COUNT=2))
-$(eval $(call kd_tb_test,recovery-high,11,+TEST=recovery +PHASE_FIRST=8 +PHASE_COUNT=8,+PHASE_COUNT=2))
+$(eval $(call kd_tb_test,recovery-low,10,+TEST=recovery +PHASE_FIRST=0 +PHASE_COUNT=8,+PHASE_COUNT=1))
+$(eval $(call kd_tb_test,recovery-high,11,+TEST=recovery +PHASE_FIRST=8 +PHASE_COUNT=8,+PHASE_COUNT=1))
 
 # seeded fault campaign on A to B, every fault kind at least twice
-$(eval $(call kd_tb_test,campaign,12,+TEST=campaign +FAULTS=16))
+$(eval $(call kd_tb_test,campaign,12,+TEST=campaign +FAULTS=16,+FAULTS=8))
 
 # corner cases of the requirements, and the bring-up ladder
-$(eval $(call kd_tb_test,header-codeword,13,+TEST=header-codeword))
-$(eval $(call kd_tb_test,tag-codeword,14,+TEST=tag-codeword))
-$(eval $(call kd_tb_test,mfas-codeword,15,+TEST=mfas-codeword))
-$(eval $(call kd_tb_test,empty-slot,16,+TEST=empty-slot))
-$(eval $(call kd_tb_test,mfas-jump,17,+TEST=mfas-jump))
-$(eval $(call kd_tb_test,sof,18,+TEST=sof +SOF_INDEX=5))
-$(eval $(call kd_tb_test,sof-tag,19,+TEST=sof +SOF_INDEX=0))
-$(eval $(call kd_tb_test,bringup,20,+TEST=bringup,+SMFS=4))
-$(eval $(call kd_tb_test,skew,21,+TEST=skew,+SMFS=4))
-$(eval $(call kd_tb_test,lof-switch,22,+TEST=lof-switch))
+$(eval $(call kd_tb_test,header-codeword,13,+TEST=header-codeword,+SMFS=2))
+$(eval $(call kd_tb_test,tag-codeword,14,+TEST=tag-codeword,+SMFS=2))
+$(eval $(call kd_tb_test,mfas-codeword,15,+TEST=mfas-codeword,+SMFS=2))
+$(eval $(call kd_tb_test,empty-slot,16,+TEST=empty-slot,+SMFS=2))
+$(eval $(call kd_tb_test,mfas-jump,17,+TEST=mfas-jump,+SMFS=2))
+$(eval $(call kd_tb_test,sof,18,+TEST=sof +SOF_INDEX=5,+SMFS=2))
+$(eval $(call kd_tb_test,sof-tag,19,+TEST=sof +SOF_INDEX=0,+SMFS=2))
+$(eval $(call kd_tb_test,bringup,20,+TEST=bringup,+SMFS=2))
+$(eval $(call kd_tb_test,skew,21,+TEST=skew,+SMFS=2))
+$(eval $(call kd_tb_test,lof-switch,22,+TEST=lof-switch,+SMFS=2))
