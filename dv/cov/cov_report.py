@@ -137,10 +137,20 @@ def main():
     print(f"{'all':8} {total['line'][0]:5}/{total['line'][1]:<5} {line_pct:5.1f}%"
           f" {total['branch'][0]:5}/{total['branch'][1]:<5} {branch_pct:5.1f}% {total['excluded']:9}")
 
+    # A source with procedural code or a function but no points was in no run, so the figure would
+    # leave it out.
     seen = {key[0] for key in points}
+    unmeasured = []
     for name in sorted(glob.glob("rtl/**/*.v", recursive=True)):
-        if name not in seen:
-            print(f"warning: {name} has no points (not in any run, or no procedural code)")
+        if name in seen:
+            continue
+        with open(name, encoding="utf-8") as handle:
+            procedural = re.search(r"^\s*(always|function)\b", handle.read(), re.M)
+        if procedural:
+            unmeasured.append(name)
+            print(f"FAIL {name} has procedural code or a function and no points, so no run measured it")
+        else:
+            print(f"note: {name} has no points (no procedural code or function)")
 
     for rule in rules:
         if not rule["used"]:
@@ -172,6 +182,9 @@ def main():
 
     if line_pct < args.min or branch_pct < args.min:
         print(f"FAIL coverage below {args.min:.0f}% (lines {line_pct:.1f}%, branches {branch_pct:.1f}%)")
+        return 1
+    if unmeasured:
+        print(f"FAIL {len(unmeasured)} sources with procedural code were in no run")
         return 1
     if cover_failures:
         print(f"FAIL {len(cover_failures)} of the {len(plan)} cover points of the test plan")
