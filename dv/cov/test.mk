@@ -68,9 +68,9 @@ COV_SEEDED := aes frm_chain ltx ltx_lrx mgt ohp
 # so the log of a run cut off by COV_TIMEOUT shows how far it got.
 cov_run = stdbuf -oL $(1) +verilator+rand+reset+2 +verilator+seed+$(call cov_seed,$(2)) $(call cov_args,$(2))
 
-.PHONY: coverage coverage-build FORCE
+.PHONY: coverage coverage-units coverage-build FORCE
 .SECONDEXPANSION:
-.PRECIOUS: $(COV_BUILD)/obj/%/sim $(COV_BUILD)/command/%
+.PRECIOUS: $(COV_BUILD)/obj/%/sim $(COV_BUILD)/command/% $(COV_BUILD)/run/%
 
 coverage-build: $(addprefix $(COV_BUILD)/obj/,$(addsuffix /sim,$(COV_BENCHES)))
 
@@ -103,8 +103,14 @@ $(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% | model-lib
 	  { grep -m 10 -i 'error' $(COV_BUILD)/log/build_$*.log; echo "FAIL coverage build $*"; exit 1; }; \
 	  echo "compiled in $$(( $$(date +%s) - start )) s" >> $(COV_BUILD)/log/build_$*.log
 
-# A run passes as in make test, by exit code 0 and a KD-PASS line, within COV_TIMEOUT seconds.
-$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(MODEL_LIB).so $(wildcard dv/*/test.mk)
+# A run passes as in make test, by exit code 0 and a KD-PASS line, within COV_TIMEOUT seconds. It
+# is repeated when its bench or the model is rebuilt, or when its command changes.
+$(COV_BUILD)/run/%: FORCE
+	@mkdir -p $(@D)
+	@echo '$(call cov_run,$(call cov_bench,$*),$*)' > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(MODEL_LIB).so $(COV_BUILD)/run/%
 	@mkdir -p $(@D) $(COV_BUILD)/log
 	@echo "coverage run $*"
 	@start=$$(date +%s); timeout $(COV_TIMEOUT) $(call cov_run,$<,$*) +verilator+coverage+file+$@.part \
@@ -121,10 +127,20 @@ $(COV_BUILD)/xfail/%: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim
 	    echo "XPASS coverage run $* (listed as a known issue, now passes)"; \
 	  else echo "XFAIL coverage run $* (known issue, see README)"; fi
 
-coverage: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_RUNS))) $$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL))
-	@verilator_coverage --write $(COV_BUILD)/merged.dat $(filter %.dat,$^)
-	@rm -rf $(COV_BUILD)/annotated
-	@verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null
+# cov_merge: output folder, coverage files
+define cov_merge
+	@mkdir -p $(1)
+	@verilator_coverage --write $(1)/merged.dat $(2)
+	@rm -rf $(1)/annotated
+	@verilator_coverage --annotate $(1)/annotated --annotate-min 1 $(1)/merged.dat > /dev/null
 	@$(PYTHON) dv/cov/cov_report.py --exclude dv/cov/exclude.txt --testplan dv/cov/testplan.rst \
-	  --points dv/cov/kd_cov_points.sv --min $(COV_MIN) --missed $(COV_BUILD)/missed.txt \
-	  $(COV_BUILD)/merged.dat > $(COV_BUILD)/report.txt; rc=$$?; cat $(COV_BUILD)/report.txt; exit $$rc
+	  --points dv/cov/kd_cov_points.sv --min $(COV_MIN) --missed $(1)/missed.txt \
+	  $(1)/merged.dat > $(1)/report.txt; rc=$$?; cat $(1)/report.txt; exit $$rc
+endef
+
+coverage: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_RUNS))) $$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL))
+	$(call cov_merge,$(COV_BUILD),$(filter %.dat,$^))
+
+# the unit runs alone, for a quick reading while the top-level bench is built; never a sign-off
+coverage-units: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_UNIT_RUNS)))
+	$(call cov_merge,$(COV_BUILD)/units,$(filter %.dat,$^))
