@@ -141,6 +141,9 @@ module tb_fdec;
   end
 
   // one row, or part of one, with symbol errors at the given rate
+  // Rows follow each other with no write of in_valid at a row's end, and the injection strobes
+  // are cleared only after the word that set them. Two nonblocking writes of one signal in one time
+  // step can be committed out of order in the coverage build.
   task automatic drive_row(int row_num, int first_word, int last_word, int rate, bit decoded,
                            bit counted, bit gapped, int inj_word, bit inj_double);
     byte unsigned row[];
@@ -218,10 +221,11 @@ module tb_fdec;
       edge_word[$time+2] = words_in;
       words_in++;
       @(posedge clk);
-      inj_ecc_single <= 1'b0;
-      inj_ecc_double <= 1'b0;
+      if (w == inj_word) begin
+        inj_ecc_single <= 1'b0;
+        inj_ecc_double <= 1'b0;
+      end
     end
-    in_valid <= 1'b0;
   endtask
 
   int row_num = 3;
@@ -231,6 +235,7 @@ module tb_fdec;
   task automatic reset_midstream();
     row_num++;
     drive_row(row_num, 0, 39, 3000, 1'b0, 1'b0, 1'b0, -1, 1'b0);
+    in_valid <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -283,6 +288,7 @@ module tb_fdec;
     end
 
     // the last words stay in the buffer until more arrive
+    in_valid <= 1'b0;
     repeat (20) @(posedge clk);
     if (exp_data.size() != BUF_WORDS) begin
       $error("%0d words still expected, the buffer holds %0d", exp_data.size(), BUF_WORDS);

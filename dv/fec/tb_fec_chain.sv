@@ -103,6 +103,8 @@ module tb_fec_chain;
     end
   end
 
+  // Rows follow each other with no write of in_valid at a row's end, because two nonblocking
+  // writes of one signal in one time step can be committed out of order in the coverage build.
   task automatic drive_row(int row_num, int rate, bit gapped);
     byte unsigned row[];
     byte unsigned line[];
@@ -172,7 +174,6 @@ module tb_fec_chain;
       exp_sb.push_back({bad, sb[BAD_LSB-1:0]});
       @(posedge clk);
     end
-    in_valid <= 1'b0;
   endtask
 
   initial begin
@@ -182,6 +183,7 @@ module tb_fec_chain;
     for (int r = 0; r < ROWS + FLUSH_ROWS; r++) begin
       drive_row(r, r < ROWS ? RATE : 0, r % 2 == 1);
     end
+    in_valid <= 1'b0;
     repeat (30) @(posedge clk);
 
     if (got_corr != exp_corr || got_uncorr != exp_uncorr) begin
