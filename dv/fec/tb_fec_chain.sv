@@ -12,7 +12,11 @@ module tb_fec_chain;
   localparam RATE = 2000;  // per 100,000 symbols
 
   reg               clk = 1'b0;
-  reg               rst_n = 1'b0;
+  reg               rst_n = 1'b1;
+
+  // reset falls just after time zero, so that it resets the random start state before the
+  // first clock edge
+  initial #0.1 rst_n = 1'b0;
   reg               in_valid = 1'b0;
   reg  [WORD_W-1:0] in_data = '0;
   reg  [  SB_W-1:0] in_sb = '0;
@@ -99,6 +103,8 @@ module tb_fec_chain;
     end
   end
 
+  // Rows follow each other with no write of in_valid at a row's end, because two nonblocking
+  // writes of one signal in one time step can be committed out of order in the coverage build.
   task automatic drive_row(int row_num, int rate, bit gapped);
     byte unsigned row[];
     byte unsigned line[];
@@ -168,7 +174,6 @@ module tb_fec_chain;
       exp_sb.push_back({bad, sb[BAD_LSB-1:0]});
       @(posedge clk);
     end
-    in_valid <= 1'b0;
   endtask
 
   initial begin
@@ -178,6 +183,7 @@ module tb_fec_chain;
     for (int r = 0; r < ROWS + FLUSH_ROWS; r++) begin
       drive_row(r, r < ROWS ? RATE : 0, r % 2 == 1);
     end
+    in_valid <= 1'b0;
     repeat (30) @(posedge clk);
 
     if (got_corr != exp_corr || got_uncorr != exp_uncorr) begin

@@ -1165,9 +1165,9 @@ module kd_tb_tests;
       default: $fatal(1, "unknown test %s", test);
     endcase
 
-    // a shorter checked window, for the gate-level run
+    // a shorter checked window, for the gate-level and coverage runs
+    if ($value$plusargs("SMFS=%d", smf_wanted)) frames_wanted = 16 * smf_wanted;
     void'($value$plusargs("FRAMES=%d", frames_wanted));
-    void'($value$plusargs("SMFS=%d", smf_wanted));
     $display("test %s: %0d frames and %0d SMFs each way after link-up", test, frames_wanted,
              smf_wanted);
     $display("%s", tb_otne.u_ch_ab.describe());
