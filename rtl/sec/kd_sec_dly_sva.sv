@@ -28,14 +28,20 @@ module kd_sec_dly_sva #(
   else $error("delay buffer read valid is not the write valid %0d cycles before", LAG - 1);
 
   // a word that left without an uncorrectable error is the word that entered
-  assert property (@(posedge clk) disable iff (!rst_n)
-      warm >= LAG && $past(in_valid, LAG) && !out_double |->
-      out_data == $past(in_data, LAG) && out_sb == $past(in_sb, LAG))
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= LAG && $past(
+      in_valid, LAG
+  ) && !out_double |-> out_data == $past(
+      in_data, LAG
+  ) && out_sb == $past(
+      in_sb, LAG
+  ))
   else $error("delay buffer word changed without an uncorrectable error");
 
   // errors are reported only for valid words
   assert property (@(posedge clk) disable iff (!rst_n)
-      warm >= LAG && (out_single || out_double) |-> $past(in_valid, LAG))
+      warm >= LAG && (out_single || out_double) |-> $past(
+      in_valid, LAG
+  ))
   else $error("delay buffer error reported on an empty slot");
 
 endmodule
