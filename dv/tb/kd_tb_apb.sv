@@ -63,6 +63,10 @@ module kd_tb_apb #(
   localparam logic [31:0] INJ_LRX_ECC_DOUBLE = 32'h10;
   localparam logic [31:0] INJ_FDEC_ECC_SINGLE = 32'h20;
   localparam logic [31:0] INJ_FDEC_ECC_DOUBLE = 32'h40;
+  localparam logic [31:0] INJ_STX_ECC_SINGLE = 32'h80;
+  localparam logic [31:0] INJ_STX_ECC_DOUBLE = 32'h100;
+  localparam logic [31:0] INJ_SRX_ECC_SINGLE = 32'h200;
+  localparam logic [31:0] INJ_SRX_ECC_DOUBLE = 32'h400;
 
   // STATUS fields
   localparam int ST_LANE_ALIGN = 0;
@@ -81,7 +85,7 @@ module kd_tb_apb #(
   localparam int ST_DP_READY = 22;
 
   // counters in bank order
-  localparam int COUNTERS = 22;
+  localparam int COUNTERS = 26;
   localparam string COUNTER_NAME[COUNTERS] = '{
       "FEC_CORR",
       "FEC_UNCORR",
@@ -104,7 +108,11 @@ module kd_tb_apb #(
       "LRX_ECC_CORR",
       "LRX_ECC_UNCORR",
       "FDEC_ECC_CORR",
-      "FDEC_ECC_UNCORR"
+      "FDEC_ECC_UNCORR",
+      "STX_ECC_CORR",
+      "STX_ECC_UNCORR",
+      "SRX_ECC_CORR",
+      "SRX_ECC_UNCORR"
   };
 
   int errors = 0;
