@@ -1283,6 +1283,8 @@ module kd_tb_tests;
     tx_slot_ab = next;
   endtask
 
+  `include "kd_tb_release_tests.svh"
+
   function automatic int total_errors();
     return errors + tb_otne.u_sb_ab.errors + tb_otne.u_sb_ba.errors + tb_otne.u_sb_ab.model_errors +
         tb_otne.u_sb_ba.model_errors + tb_otne.u_mon_a.errors +
@@ -1335,7 +1337,7 @@ module kd_tb_tests;
         tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
       end
       "recovery", "campaign", "header-codeword", "tag-codeword", "mfas-codeword", "empty-slot", "mfas-jump", "sof",
-          "lof-switch": begin
+          "lof-switch", "dreset-config", "sec-ecc", "lane-slip", "skew-excursion": begin
         frames_wanted = 64;
         smf_wanted = 4;
         tb_otne.u_ch_ab.randomize_lanes(60, 1, 1);
@@ -1464,6 +1466,7 @@ module kd_tb_tests;
         repeat (8 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
       end
       if (test == "bringup") bringup_ladder();
+      if (test inside {"dreset-config", "sec-ecc", "lane-slip", "skew-excursion"}) run_release_test();
       if (test == "campaign") begin
         void'($value$plusargs("FAULTS=%d", campaign_faults));
         open_window();

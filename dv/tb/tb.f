@@ -1,5 +1,6 @@
 -F rtl/kd_otne.f
 -F rtl/kd_otne_sva.f
++incdir+dv/tb
 dv/model/kd_model_pkg.sv
 dv/tb/kd_tb_pkg.sv
 dv/tb/kd_tb_channel.sv

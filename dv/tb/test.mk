@@ -82,3 +82,22 @@ TESTS += test-tb-empty-slot test-tb-sof-tag
 
 test-tb-sof-tag: model-lib
 	$(call kd_sim,dv/tb/tb.f,tb_otne,19,+TEST=sof +SOF_INDEX=0 $(call kd_rand_init,19,kd_otne),$(BUILD)/tb/sof_tag.log)
+
+# configuration after a datapath reset, security delay buffer errors, lane slips and skew excursions
+TESTS += test-tb-sec-ecc test-tb-lane-slip test-tb-skew-excursion
+
+# LOF comes about two frames before LOF_SET after a datapath reset with the line cut (known issue,
+# see README)
+TESTS_XFAIL += test-tb-dreset-config
+
+test-tb-dreset-config: model-lib
+	$(call kd_sim_xfail,dv/tb/tb.f,tb_otne,23,+TEST=dreset-config $(call kd_rand_init,23,kd_otne),$(BUILD)/tb/dreset_config.log)
+
+test-tb-sec-ecc: model-lib
+	$(call kd_sim,dv/tb/tb.f,tb_otne,24,+TEST=sec-ecc $(call kd_rand_init,24,kd_otne),$(BUILD)/tb/sec_ecc.log)
+
+test-tb-lane-slip: model-lib
+	$(call kd_sim,dv/tb/tb.f,tb_otne,25,+TEST=lane-slip $(call kd_rand_init,25,kd_otne),$(BUILD)/tb/lane_slip.log)
+
+test-tb-skew-excursion: model-lib
+	$(call kd_sim,dv/tb/tb.f,tb_otne,26,+TEST=skew-excursion $(call kd_rand_init,26,kd_otne),$(BUILD)/tb/skew_excursion.log)
