@@ -532,12 +532,13 @@ module tb_frm;
     logic [7:0] fly = 0, prev = 0;
     int pos = 0;
     bit grid_known = 0;
+    bit frame0 = 1;
     rx_fas_errs = 0;
     foreach (rx_exp[n]) begin
       bit brk = 0;
       bit sof;
       int w;
-      sof = rx_stream[n].sb[SB_SOF];
+      sof = rx_stream[n].sb[SB_SOF] && rx_stream[n].sb[SB_LALIGN];
       // words ahead of the first frame start are descrambled at a guessed phase
       grid_known |= sof;
       rx_exp[n].check_data = grid_known;
@@ -548,7 +549,7 @@ module tb_frm;
         bit ok;
         bit oof_new, oom_new;
         logic [7:0] m;
-        ok = sof && rx_stream[n].sb[SB_LALIGN] && rx_stream[n].data[319-:48] == 48'hF6F6F6282828;
+        ok = sof && rx_stream[n].data[319-:48] == 48'hF6F6F6282828;
         rx_fas_errs += !ok;
         oof_new = oof_s;
         if (ok != oof_s) fas_run = 0;
@@ -559,7 +560,7 @@ module tb_frm;
             fas_run = 0;
           end
         end
-        if (oof_new != oof_s) lof_p = 0;
+        if (frame0 || oof_new != oof_s) lof_p = 0;
         else begin
           lof_p++;
           if (lof_p >= (oof_s ? cfg_lof_set : cfg_lof_clr)) lof_s = oof_s;
@@ -591,13 +592,14 @@ module tb_frm;
           end
         end
         prev = m;
-        if (oom_new != oom_s) lom_p = 0;
+        if (frame0 || oom_new != oom_s) lom_p = 0;
         else begin
           lom_p++;
           if (lom_p >= (oom_s ? cfg_lom_set : cfg_lom_clr)) lom_s = oom_s;
         end
         oof_s = oof_new;
         oom_s = oom_new;
+        frame0 = 0;
         rx_exp[n].check_state = 1;
         rx_exp[n].fas_err = !ok;
         if (sof || !rx_oof_at.exists(rx_exp[n].frame)) begin
@@ -630,6 +632,9 @@ module tb_frm;
   bit rx_seen_oom[int];
   bit rx_seen_lom[int];
   bit rx_seen_break[int];
+  int rx_first_lof;
+  int rx_first_lom;
+  int rx_sof_off_grid;
 
   always @(posedge clk) begin
     if (ev_fas_err) rx_got_fas_errs++;
@@ -666,6 +671,9 @@ module tb_frm;
           rx_seen_lom[it.frame] = lom;
         end
         if (rx_out_sb[SB_BREAK]) rx_seen_break[it.frame] = 1;
+        if (lof && rx_first_lof < 0) rx_first_lof = rx_seen;
+        if (lom && rx_first_lom < 0) rx_first_lom = rx_seen;
+        if (rx_out_sb[SB_SOF] && rx_seen % WORDS != 0) rx_sof_off_grid++;
         if (cycle != rx_in_stamp[rx_seen] + RX_CYCLES) rx_latency_bad++;
         rx_seen++;
       end
@@ -681,19 +689,7 @@ module tb_frm;
   // With skip the line starts inside frame 0, and only the model is compared.
   task automatic run_rx(int unsigned pct, int unsigned skip = 0);
     int frames = 130;
-    rx_stream.delete();
-    rx_exp.delete();
-    rx_in_stamp.delete();
-    rx_oof_at.delete();
-    rx_lof_at.delete();
-    rx_oom_at.delete();
-    rx_lom_at.delete();
-    rx_break_at.delete();
-    rx_seen_oof.delete();
-    rx_seen_lof.delete();
-    rx_seen_oom.delete();
-    rx_seen_lom.delete();
-    rx_seen_break.delete();
+    rx_clear();
     // four errored FAS keep IF, five give OOF, and OOF held 3 frames gives LOF
     for (int f = 10; f <= 13; f++) fault_fas[f] = 1;
     for (int f = 20; f <= 27; f++) fault_fas[f] = 1;
@@ -710,30 +706,7 @@ module tb_frm;
     fault_nosof[110] = 1;
     rx_build(frames, skip);
     rx_model();
-
-    do_reset();
-    valid_pct = pct;
-    rx_seen = 0;
-    rx_got_fas_errs = 0;
-    rx_latency_bad = 0;
-    foreach (rx_stream[n]) begin
-      while (!take_valid()) begin
-        rx_in_valid <= 1'b0;
-        @(posedge clk);
-      end
-      rx_in_valid <= 1'b1;
-      rx_in_data <= rx_stream[n].data;
-      rx_in_sb <= rx_stream[n].sb;
-      rx_in_stamp.push_back(cycle + 1);
-      @(posedge clk);
-    end
-    rx_in_valid <= 1'b0;
-    repeat (10) @(posedge clk);
-    if (rx_exp.size() != 0) fail($sformatf("rx: %0d words never came out", rx_exp.size()));
-    if (rx_latency_bad != 0)
-      fail($sformatf("rx latency not %0d cycles on %0d words", RX_CYCLES, rx_latency_bad));
-    if (rx_got_fas_errs != rx_fas_errs)
-      fail($sformatf("FAS error events %0d, model %0d", rx_got_fas_errs, rx_fas_errs));
+    rx_drive(pct);
 
     if (skip != 0) begin
       $display("receive at %0d%% valid from word %0d of frame 0: %0d words, %0d FAS error events",
@@ -775,6 +748,95 @@ module tb_frm;
              rx_seen, rx_got_fas_errs);
   endtask
 
+  function automatic void rx_clear();
+    rx_stream.delete();
+    rx_exp.delete();
+    rx_in_stamp.delete();
+    rx_oof_at.delete();
+    rx_lof_at.delete();
+    rx_oom_at.delete();
+    rx_lom_at.delete();
+    rx_break_at.delete();
+    rx_seen_oof.delete();
+    rx_seen_lof.delete();
+    rx_seen_oom.delete();
+    rx_seen_lom.delete();
+    rx_seen_break.delete();
+  endfunction
+
+  // reset, then the stream at pct valid
+  task automatic rx_drive(int unsigned pct);
+    do_reset();
+    valid_pct = pct;
+    rx_seen = 0;
+    rx_got_fas_errs = 0;
+    rx_latency_bad = 0;
+    rx_first_lof = -1;
+    rx_first_lom = -1;
+    rx_sof_off_grid = 0;
+    foreach (rx_stream[n]) begin
+      while (!take_valid()) begin
+        rx_in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      rx_in_valid <= 1'b1;
+      rx_in_data <= rx_stream[n].data;
+      rx_in_sb <= rx_stream[n].sb;
+      rx_in_stamp.push_back(cycle + 1);
+      @(posedge clk);
+    end
+    rx_in_valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    if (rx_exp.size() != 0) fail($sformatf("rx: %0d words never came out", rx_exp.size()));
+    if (rx_latency_bad != 0)
+      fail($sformatf("rx latency not %0d cycles on %0d words", RX_CYCLES, rx_latency_bad));
+    if (rx_got_fas_errs != rx_fas_errs)
+      fail($sformatf("FAS error events %0d, model %0d", rx_got_fas_errs, rx_fas_errs));
+  endtask
+
+  // Lanes never aligned after reset: the lane unit gives zero words with LALIGN low and its own frame
+  // starts lane_phase words into the stream. The grid must start on the first word, and LOF and LOM
+  // must show first on frame starts LOF_SET and LOM_SET, frame 0 being the one that declared OOF.
+  task automatic run_rx_unaligned(int unsigned pct, int unsigned lane_phase);
+    int frames = 6;
+    rx_clear();
+    for (int n = 0; n < frames * WORDS; n++) begin
+      rx_word_t x;
+      rx_item_t e;
+      int w = (n + WORDS - lane_phase) % WORDS;
+      x.data = '0;
+      x.sb = '0;
+      x.sb[SB_SOF] = (w == 0);
+      x.sb[SB_WIDX+:9] = w[8:0];
+      rx_stream.push_back(x);
+      e.data = '0;
+      e.sb = x.sb;
+      e.frame = n / WORDS;
+      rx_exp.push_back(e);
+    end
+    rx_model();
+    rx_drive(pct);
+
+    checks += 3;
+    if (rx_first_lof != cfg_lof_set * WORDS)
+      fail($sformatf(
+           "lanes never aligned: LOF first on word %0d, want %0d", rx_first_lof, cfg_lof_set * WORDS
+           ));
+    if (rx_first_lom != cfg_lom_set * WORDS)
+      fail($sformatf(
+           "lanes never aligned: LOM first on word %0d, want %0d", rx_first_lom, cfg_lom_set * WORDS
+           ));
+    if (rx_sof_off_grid != 0 || rx_seen_break.size() != 0)
+      fail($sformatf(
+           "lanes never aligned: %0d frame starts off the grid, %0d frames with BREAK",
+           rx_sof_off_grid,
+           rx_seen_break.size()
+           ));
+    $display(
+        "receive at %0d%% valid, lanes never aligned, lane frame start at word %0d: LOF on word %0d, LOM on word %0d",
+        pct, lane_phase, rx_first_lof, rx_first_lom);
+  endtask
+
   initial begin
     string part;
     if (!$value$plusargs("SEED=%d", run_seed)) run_seed = 1;
@@ -791,6 +853,8 @@ module tb_frm;
       run_rx(100);
       run_rx(80);
       run_rx(90, 1 + $urandom_range(400));
+      run_rx_unaligned(82, 6);
+      run_rx_unaligned(100, 1 + $urandom_range(406));
     end
     if (errors == 0 && checks > 0) $display("KD-PASS tb_frm %s checks=%0d", part, checks);
     else $display("KD-FAIL tb_frm %s errors=%0d", part, errors);

@@ -79,10 +79,12 @@ module kd_frm_rx (
     end
   end
 
-  // grid, following the frame start from the lanes
+  // Grid, following the frame start from the lanes. A frame start on a word
+  // that is not lane aligned comes from the lane unit's own read grid, and
+  // following it would add a short frame to the LOF count after a reset.
   reg  [KD_WIDX_W-1:0] rx_widx_q;
 
-  wire                 rx_sof_in = rx_sb_s1[KD_SB_SOF];
+  wire                 rx_sof_in = rx_sb_s1[KD_SB_SOF] & rx_sb_s1[KD_SB_LALIGN];
   wire [KD_WIDX_W-1:0] rx_widx = rx_sof_in ? {KD_WIDX_W{1'b0}} : rx_widx_q;
   wire                 rx_start = (rx_widx == {KD_WIDX_W{1'b0}});
   wire                 rx_jump = rx_sof_in & (rx_widx_q != {KD_WIDX_W{1'b0}});
@@ -96,8 +98,7 @@ module kd_frm_rx (
   end
 
   // a grid start without a frame start from the lanes is an errored FAS
-  wire rx_fas_ok = rx_sof_in & rx_sb_s1[KD_SB_LALIGN] &
-      (rx_data_s1[KD_WORD_W-1-:8*KD_FAS_BYTES] == FAS);
+  wire rx_fas_ok = rx_sof_in & (rx_data_s1[KD_WORD_W-1-:8*KD_FAS_BYTES] == FAS);
 
   reg rx_valid_s2;
   reg rx_event_s2;
@@ -213,6 +214,7 @@ module kd_frm_rx (
   // LOF and LOM persistence
   reg [KD_PERSIST_W-1:0] rx_lof_persist_q;
   reg [KD_PERSIST_W-1:0] rx_lom_persist_q;
+  reg rx_frame0_q;
 
   wire [KD_PERSIST_W-1:0] rx_lof_persist_inc = rx_lof_persist_q + (rx_lof_persist_q != PERSIST_MAX);
   wire [KD_PERSIST_W-1:0] rx_lom_persist_inc = rx_lom_persist_q + (rx_lom_persist_q != PERSIST_MAX);
@@ -223,15 +225,19 @@ module kd_frm_rx (
       lom              <= 1'b0;
       rx_lof_persist_q <= {KD_PERSIST_W{1'b0}};
       rx_lom_persist_q <= {KD_PERSIST_W{1'b0}};
+      rx_frame0_q      <= 1'b1;
     end else if (rx_event_s2) begin
-      if (rx_oof_next != oof) begin
+      rx_frame0_q <= 1'b0;
+
+      // frame 0 after reset counts as the frame that declared OOF and OOM
+      if (rx_frame0_q || rx_oof_next != oof) begin
         rx_lof_persist_q <= {KD_PERSIST_W{1'b0}};
       end else begin
         rx_lof_persist_q <= rx_lof_persist_inc;
         if (rx_lof_persist_inc >= (oof ? cfg_lof_set : cfg_lof_clr)) lof <= oof;
       end
 
-      if (rx_oom_next != oom) begin
+      if (rx_frame0_q || rx_oom_next != oom) begin
         rx_lom_persist_q <= {KD_PERSIST_W{1'b0}};
       end else begin
         rx_lom_persist_q <= rx_lom_persist_inc;
