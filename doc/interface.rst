@@ -265,6 +265,13 @@ for alarms and consequent actions. The security multiframe position comes from t
 so one errored MFAS byte changes nothing. The receiver keeps its own 408-word grid, and a frame start
 that the lane unit does not confirm with ``sof`` counts as an errored FAS.
 
+The grid starts on the first line word taken after reset and moves only to a frame start that the lane
+unit gives on a lane-aligned word. The receiver leaves reset in OOF and OOM, and frame 0 of its grid
+counts as the frame that declared both. If the lanes never align after a reset, LOF therefore sets
+on frame start ``LOF_SET`` of the grid, ``LOF_SET`` x 408 valid line words after the hold ends, and LOM
+sets on frame start ``LOM_SET``. With ``LOF_SET`` at 15 and the line valid on 82 percent of the cycles,
+that is about 7,450 ``clk`` cycles plus the receive latency.
+
 Scrambling
 ----------
 
