@@ -57,3 +57,9 @@ $(eval $(call kd_tb_test,sof-tag,19,+TEST=sof +SOF_INDEX=0,+SMFS=2))
 $(eval $(call kd_tb_test,bringup,20,+TEST=bringup,+SMFS=2))
 $(eval $(call kd_tb_test,skew,21,+TEST=skew,+SMFS=2))
 $(eval $(call kd_tb_test,lof-switch,22,+TEST=lof-switch,+SMFS=2))
+
+# configuration after a datapath reset, security delay buffer errors, lane slips and skew excursions
+$(eval $(call kd_tb_test,dreset-config,23,+TEST=dreset-config,))
+$(eval $(call kd_tb_test,sec-ecc,24,+TEST=sec-ecc,))
+$(eval $(call kd_tb_test,lane-slip,25,+TEST=lane-slip,))
+$(eval $(call kd_tb_test,skew-excursion,26,+TEST=skew-excursion,))
