@@ -12,7 +12,7 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang -I. kd_sec_tx_aad.v kd_sec_tx.v kd_fv_sec_tx.sv --top kd_fv_sec_tx
+read_slang -I. kd_secded_enc.v kd_secded_dec.v kd_ram_1r1w.v kd_sec_dly.v kd_sec_tx_aad.v kd_sec_tx.v kd_fv_sec_tx.sv --top kd_fv_sec_tx
 prep -top kd_fv_sec_tx
 flatten
 memory_map
@@ -25,6 +25,10 @@ opt_clean
 ../../../rtl/include/kd_word.vh
 ../../../rtl/include/kd_sec.vh
 ../../../rtl/include/kd_sec_map.vh
+../../../rtl/common/kd_secded_enc.v
+../../../rtl/common/kd_secded_dec.v
+../../../rtl/common/kd_ram_1r1w.v
+../../../rtl/sec/kd_sec_dly.v
 ../../../rtl/sec/kd_sec_tx_aad.v
 ../../../rtl/sec/kd_sec_tx.v
 kd_fv_sec_tx.sv
