@@ -100,6 +100,6 @@ RAMs
 Every RAM sits behind ``kd_ram_1r1w``, which has a behavioural model for simulation. The deskew buffers
 (20 lanes of 128 x 23 bits, a lane word and its feed mark), the decoder's row buffer and the two
 security delay buffers (16 x 438 bits each, ``kd_sec_dly``) carry SECDED, and single and double errors
-can be injected from the register map. A security delay buffer is written and read on every cycle, so it
-needs seven 64-bit macro columns for its bandwidth although it uses only 16 of their 128 rows. We still
-prefer that to 6,700 flops a direction that toggle on every cycle and cannot report an upset.
+can be injected from the register map. A security delay buffer is written and read on every cycle, so
+it needs seven 64-bit macro columns for its bandwidth although it uses only 16 of their 128 rows. We
+still prefer that to 6,700 flops a direction that toggle on every cycle and cannot report an upset.
