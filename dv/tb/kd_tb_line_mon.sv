@@ -134,17 +134,8 @@ module kd_tb_line_mon #(
   // a few messages of each kind, the kind being the text before the first number
   int kind_count[string];
 
-  // set by a test while one SMF on the line is known to differ from the model
-  bit excuse = 0;
-  int excused = 0;
-
   function automatic void fail(input string msg);
     string kind = msg;
-    if (excuse) begin
-      excused++;
-      $display("%s: expected difference: %s", NAME, msg);
-      return;
-    end
     for (int i = 0; i < msg.len(); i++)
     if (msg[i] >= "0" && msg[i] <= "9") begin
       kind = msg.substr(0, i - 1);

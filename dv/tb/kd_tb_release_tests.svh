@@ -189,7 +189,6 @@
     bit receiver_a = side == 1;
     int model_fail_before;
     int monitor_errors_before;
-    int excused_before;
     int ais_before = captured_ais[side];
     int unsigned mismatch;
     int unsigned pass;
@@ -200,7 +199,6 @@
     model_fail_before = side ? tb_otne.u_mon_b.model_verdicts.sum() - tb_otne.u_mon_b.model_verdicts[0] :
         tb_otne.u_mon_a.model_verdicts.sum() - tb_otne.u_mon_a.model_verdicts[0];
     monitor_errors_before = side ? tb_otne.u_mon_b.errors : tb_otne.u_mon_a.errors;
-    excused_before = side ? tb_otne.u_mon_b.excused : tb_otne.u_mon_a.excused;
     captured[side].delete();
     capture_on[side] = 1;
     if (side) tb_otne.u_sb_ba.disarm();
@@ -208,8 +206,8 @@
     if (transmit) begin
       if (side) tb_otne.u_mon_b.disarm();
       else tb_otne.u_mon_a.disarm();
-      if (side) tb_otne.u_mon_b.excuse = 1;
-      else tb_otne.u_mon_a.excuse = 1;
+      if (side) tb_otne.u_mon_b.lck_words_allowed = 1;
+      else tb_otne.u_mon_a.lck_words_allowed = 1;
     end
     read_counter(receiver_a, "VERD_MISMATCH", mismatch);
 
@@ -224,8 +222,6 @@
     read_counter(receiver_a, "VERD_PASS", pass);
     wait_counter(receiver_a, "VERD_PASS", pass, 48, moved);
     if (!moved) fail($sformatf("no passing verdict after the failed one for the %s", what));
-    tb_otne.u_mon_a.excuse = 0;
-    tb_otne.u_mon_b.excuse = 0;
     if (side) begin
       tb_otne.u_sb_ba.arm_strict();
       tb_otne.u_mon_b.arm_strict();
@@ -255,14 +251,11 @@
       fail($sformatf("the model's receiver failed %0d SMFs after the %s, expected %0d", model_fails,
                      what, transmit ? 1 : 0));
 
-    // The model knows nothing of the LCK word and the zero tag. The line monitor reports the two
-    // tag parts, and the ciphertext of the word with its summary unless the word was FEC area.
-    if (transmit) begin
-      int added = (side ? tb_otne.u_mon_b.excused : tb_otne.u_mon_a.excused) - excused_before;
-      if (added < 2 || added > 4)
-        fail($sformatf("the line monitor found %0d differences from the model after the %s, expected the tag and at most one word",
-                       added, what));
-    end
+    // the line monitor must have taken the LCK word, checked as 55, or the zero tag of its SMF
+    if (transmit && (side ? tb_otne.u_mon_b.lck_words_allowed : tb_otne.u_mon_a.lck_words_allowed) != 0)
+      fail($sformatf("the line showed no ODU-LCK word and no zero tag after the %s", what));
+    tb_otne.u_mon_a.lck_words_allowed = 0;
+    tb_otne.u_mon_b.lck_words_allowed = 0;
     if ((side ? tb_otne.u_mon_b.errors : tb_otne.u_mon_a.errors) != monitor_errors_before)
       fail($sformatf("the line differed from the model after the %s", what));
 
