@@ -82,23 +82,6 @@
       capture_client(1);
     join_none
 
-  // one counter through a snapshot that clears nothing
-  task automatic read_counter(input bit is_a, input string name, output int unsigned value);
-    logic [31:0] word;
-    if (is_a) begin
-      tb_otne.u_apb_a.sequence_lock.get(1);
-      tb_otne.u_apb_a.command(tb_otne.u_apb_a.CMD_SNAPSHOT);
-      tb_otne.u_apb_a.read(tb_otne.u_apb_a.CNT_BASE + 4 * tb_otne.u_apb_a.counter_index(name), word);
-      tb_otne.u_apb_a.sequence_lock.put(1);
-    end else begin
-      tb_otne.u_apb_b.sequence_lock.get(1);
-      tb_otne.u_apb_b.command(tb_otne.u_apb_b.CMD_SNAPSHOT);
-      tb_otne.u_apb_b.read(tb_otne.u_apb_b.CNT_BASE + 4 * tb_otne.u_apb_b.counter_index(name), word);
-      tb_otne.u_apb_b.sequence_lock.put(1);
-    end
-    value = word;
-  endtask
-
   // wait until a counter has moved past value, false on a time-out
   task automatic wait_counter(input bit is_a, input string name, input int unsigned value,
                               input int frames, output bit moved);
@@ -328,23 +311,23 @@
   // slips land this many lane words ahead of the lane's FAS, so the FEC corrects the wrong words
   localparam int SLIP_LEAD = 24;
 
-  function automatic int channel_skew(input bit a_to_b, input int lane);
+  function automatic int lane_skew(input bit a_to_b, input int lane);
     return a_to_b ? tb_otne.u_ch_ab.skew[lane] : tb_otne.u_ch_ba.skew[lane];
   endfunction
 
-  function automatic int channel_perm(input bit a_to_b, input int lane);
+  function automatic int lane_logical(input bit a_to_b, input int lane);
     return a_to_b ? tb_otne.u_ch_ab.perm[lane] : tb_otne.u_ch_ba.perm[lane];
   endfunction
 
   // wait for the input word that puts the lane's next FAS lead words behind the slip
   task automatic wait_ahead_of_fas(input bit a_to_b, input int lane, input int lead);
-    int logical = channel_perm(a_to_b, lane);
+    int logical = lane_logical(a_to_b, lane);
     int count;
     while (!((a_to_b ? tb_otne.u_ch_ab.in_frame_number : tb_otne.u_ch_ba.in_frame_number) % LANES ==
              logical && (a_to_b ? tb_otne.u_ch_ab.in_word : tb_otne.u_ch_ba.in_word) inside {[2 : 20]}))
     @(posedge tb_otne.clk);
     count = 20 * FRAME_WORDS - (a_to_b ? tb_otne.u_ch_ab.in_word : tb_otne.u_ch_ba.in_word) +
-        channel_skew(a_to_b, lane) - lead;
+        lane_skew(a_to_b, lane) - lead;
     while (count > 0) begin
       @(posedge tb_otne.clk);
       if (a_to_b ? tb_otne.a_line_tx_valid : tb_otne.b_line_tx_valid) count--;
@@ -356,9 +339,9 @@
     int lane = 0;
     if (most_delayed) begin
       for (int p = 1; p < LANES; p++)
-      if (channel_skew(a_to_b, p) > channel_skew(a_to_b, lane)) lane = p;
+      if (lane_skew(a_to_b, p) > lane_skew(a_to_b, lane)) lane = p;
     end else begin
-      do lane = $urandom_range(LANES - 1); while (words < 0 && channel_skew(a_to_b, lane) < 1);
+      do lane = $urandom_range(LANES - 1); while (words < 0 && lane_skew(a_to_b, lane) < 1);
     end
     return lane;
   endfunction
@@ -372,8 +355,8 @@
     int unaligned = 0;
     lane = pick_lane(a_to_b, most_delayed, words);
     what = $sformatf("slip of %0d lane word on %s physical lane %0d (logical %0d, skew %0d)", words,
-                     a_to_b ? "A to B" : "B to A", lane, channel_perm(a_to_b, lane),
-                     channel_skew(a_to_b, lane));
+                     a_to_b ? "A to B" : "B to A", lane, lane_logical(a_to_b, lane),
+                     lane_skew(a_to_b, lane));
     take_baselines();
     apb_write(receiver_a, tb_otne.u_apb_a.ALARM, 32'hFFFFFFFF);
     wait_ahead_of_fas(a_to_b, lane, SLIP_LEAD);
