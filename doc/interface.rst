@@ -411,8 +411,8 @@ slot.
        verdict. With no clean copy, the prediction and the last slot are used. A counter that jumps is followed only when the
        next header confirms it
    * - Loss
-     - Loss of IF, IM or lane alignment, or a flywheel realignment, ends the SMF in progress as lost
-       and the machine returns to Hunt
+     - Loss of IF, IM or lane alignment, or a flywheel realignment, ends the SMF in progress as lost,
+       drops the header copies received so far, and the machine returns to Hunt
 
 In Sync a header for the same slot whose counter is not above the last one used is refused as a replay,
 and the prediction is kept. The configured number of consecutive failed verdicts (3 after reset)
@@ -439,6 +439,12 @@ SMF no-key, so no SMF is ever decrypted under a slot being loaded. The Sync fall
 slot only two cycles after it. For example, when the right key for the other slot arrives two cycles
 before the first word, the SMF follows its header and gets no-key, but when it arrives one cycle before,
 the SMF is decrypted under the old slot and fails as a mismatch. In both cases the next SMF passes.
+
+A loss reaches that decision without delay. When a loss word arrives in the cycle just before the
+first word of an SMF, that SMF is not decrypted and gets no verdict, because its header copies arrived
+before the loss. For example, a flywheel realignment that marks word 407 of frame 15 right after word
+401 ends that SMF as lost, and when word 0 of frame 0 follows in the next cycle, the new SMF leaves as
+received. Hunt then takes its copies in frames 14 and 15, and the SMF after it passes.
 
 .. list-table:: Verdicts
    :header-rows: 1

@@ -242,7 +242,10 @@ module kd_sec_rx_assoc (
       plan_follow <= 1'b0;
       plan_jump_p1 <= {KD_CTR_W{1'b0}};
     end else begin
-      plan_has <= n_has;
+      // A loss clears the header copies and leaves Sync only from the next
+      // cycle, so it drops the plan here as well. An SMF starting in the next
+      // cycle then gets no verdict instead of the copies from before the loss.
+      plan_has <= n_has && !loss_now;
       plan_slot <= n_slot;
       plan_ctr <= n_ctr;
       plan_pred <= n_is_pred;
