@@ -10,6 +10,7 @@ module kd_ghs_sva #(
     parameter BLOCKS = 15232,
     parameter END_WIDX = 401,
     parameter MERGE_DONE = 9,
+    parameter START_GAP = 5,
     parameter LOOP = 5
 ) (
     input logic                   clk,
@@ -41,6 +42,11 @@ module kd_ghs_sva #(
 
   a_end_at_last_payload :
   assert property (@(posedge clk) disable iff (!rst_n) in_end |-> in_valid && in_widx == END_WIDX);
+
+  // a start waits until the merge of the last SMF is clear of stage 2
+  a_start_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_end |=> !(in_valid && in_start) [* START_GAP - 1]);
 
   // AAD blocks of an SMF, counted up to and with the end word
   int aad_count;
@@ -103,6 +109,7 @@ bind kd_ghs kd_ghs_sva #(
     .BLOCKS    (KD_GHS_BLOCKS),
     .END_WIDX  (3 * KD_ROW_WORDS + KD_PAY_LAST_WORD),
     .MERGE_DONE(MERGE_DONE),
+    .START_GAP (MERGE_AAD_LAST + 1),
     .LOOP      (KD_GHS_MUL_STAGES + 1)
 ) u_kd_ghs_sva (
     .clk           (clk),
