@@ -843,6 +843,8 @@ module tb_sec;
   } rx_rec_t;
   rx_rec_t rx_cur;
   rx_rec_t rx_done;
+  // whether each complete source SMF left as received
+  bit rx_left_clear[int];
   bit rx_have_cur = 0;
   bit rx_have_done = 0;
   verdict_e verdicts[$];
@@ -893,6 +895,7 @@ module tb_sec;
             rx_done = rx_cur;
             rx_done.complete = 1;
             rx_have_done = 1;
+            rx_left_clear[rx_cur.src_smf] = rx_cur.as_received;
           end
           rx_cur = '{it.smf, 1, 1, 0, 0};
           rx_have_cur = 1;

@@ -550,9 +550,10 @@ task automatic run_test(string name);
     end
 
     // A flywheel realignment lands on word 407 right after the last word of
-    // SMF 2, and word 0 of SMF 3 follows in the next cycle, two cycles after
-    // the GHASH end of SMF 2. SMF 2 is lost. SMF 3 may pass or get no
-    // verdict, but it must not fail, because the far end sent it correctly.
+    // SMF 2, and word 0 of SMF 3 follows in the next cycle. The loss ends SMF 2
+    // as lost and drops the header copies of frames 14 and 15, so SMF 3 is not
+    // decrypted and gets no verdict. Hunt takes the header sent in SMF 3, and
+    // SMFs 4 and 5 pass.
     "short_gap": begin
       rx_pct = 100;
       cut_tail[2] = 1;
@@ -564,11 +565,11 @@ task automatic run_test(string name);
       wait (fed_smf >= 4);
       rx_hold = 0;
       drain();
-      foreach (verdicts[i])
-        if (verdicts[i] == V_MISMATCH) fail($sformatf("verdict %0d failed after the realignment (all:%s)", i,
-                                                      verdict_text()));
-      if (verdicts.size() < 4 || verdicts[0] != V_PASS || verdicts[1] != V_LOST || verdicts[$] != V_PASS)
-        fail($sformatf("verdicts:%s, expected PASS, LOST, then passes", verdict_text()));
+      want = '{V_PASS, V_LOST, V_PASS, V_PASS};
+      expect_verdicts(want);
+      if (!rx_left_clear.exists(3) || !rx_left_clear[3]) fail("SMF 3 did not leave as received");
+      if (verdict_src.size() == 4 && (verdict_src[2] != 4 || verdict_src[3] != 5))
+        fail($sformatf("passes given to SMFs %0d and %0d, expected 4 and 5", verdict_src[2], verdict_src[3]));
     end
 
     default: fail($sformatf("no test named %s", name));

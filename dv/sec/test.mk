@@ -2,20 +2,12 @@
 
 SEC_TESTS := basic full switch rxload rxload_phase secure_on forge_hunt forge_sync forge_switch replay dup nokey empty_slot stale_slot zeroize \
              break break_tag loss reload reset inj_tag rxload_start \
-             fallback_early fallback_late jump ecc_single ecc_tx ecc_rx ecc_both ecc_sideband
+             fallback_early fallback_late jump ecc_single ecc_tx ecc_rx ecc_both ecc_sideband short_gap
 
 # both controllers start from random register values
 SEC_RAND := $(call kd_rand_init,1,kd_sec_tx) --two-state-module kd_sec_rx
 
 TESTS += $(addprefix test-sec-,$(SEC_TESTS)) $(addprefix test-sec-real-,$(SEC_TESTS))
-
-# An SMF start two cycles after a GHASH end, reachable only through a realignment on word 407. The
-# model engines take it, and kd_ghs loses the first blocks of the new SMF (known issue, see README).
-TESTS += test-sec-short_gap
-TESTS_XFAIL += test-sec-real-short_gap
-
-test-sec-real-short_gap: model-lib
-	$(call kd_sim_xfail,dv/sec/tb_sec_real.f,tb_sec,1,+TEST=short_gap $(SEC_RAND),$(BUILD)/sec/real_short_gap.log)
 
 test-sec-real-%: model-lib
 	$(call kd_sim,dv/sec/tb_sec_real.f,tb_sec,1,+TEST=$* $(SEC_RAND),$(BUILD)/sec/real_$*.log)
