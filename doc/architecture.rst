@@ -79,12 +79,12 @@ Each block goes into one of fifteen interleaved accumulators through a four-stag
 three times the five-cycle loop, so two blocks of one accumulator never meet in the loop. At the end of
 the multiframe the accumulators are merged with powers of H computed at key load.
 
-The merge runs for nine cycles after the last word's blocks enter the multipliers. In its first four
-cycles it feeds the eleven AAD blocks through the stage-2 registers in place of the gearbox output, and
-in its last cycle it reads the accumulators for the hash. The next multiframe must therefore start at
-least 5 cycles after the last word of the one before, counted at the GHASH unit's input. Its first word
-then reaches stage 2 after the AAD blocks, and its first products reach the accumulators just after
-the hash has read them. Transmit always has words 402 to 407 of frame 15 in between. On receive any
+From the cycle in which the last word's blocks enter the multipliers, the merge loads the eleven AAD
+blocks into the stage-2 registers for four cycles in place of the gearbox output, and nine cycles later
+it reads the accumulators for the hash. The next multiframe must therefore start at least 5 cycles after
+the last word of the one before, counted at the GHASH unit's input. Its first word then reaches stage 2
+behind the AAD blocks, and its first products are written on the edge that takes the hash, which still
+sees the old accumulators. Transmit always has words 402 to 407 of frame 15 in between. On receive any
 break in that run is a loss, and a loss drops the header copies of the next multiframe, so that
 multiframe is not decrypted and never reaches the GHASH unit. The bound checker asserts the gap.
 
