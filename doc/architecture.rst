@@ -81,12 +81,12 @@ the multiframe the accumulators are merged with powers of H computed at key load
 
 From the cycle in which the last word's blocks enter the multipliers, the merge loads the eleven AAD
 blocks into the stage-2 registers for four cycles in place of the gearbox output, and nine cycles later
-it reads the accumulators for the hash. The next multiframe must therefore start at least 5 cycles after
-the last word of the one before, counted at the GHASH unit's input. Its first word then reaches stage 2
-behind the AAD blocks, and its first products are written on the edge that takes the hash, which still
-sees the old accumulators. Transmit always has words 402 to 407 of frame 15 in between. On receive any
-break in that run is a loss, and a loss drops the header copies of the next multiframe, so that
-multiframe is not decrypted and never reaches the GHASH unit. The bound checker asserts the gap.
+it reads the accumulators for the hash. A start up to 4 cycles after the last word of a multiframe loses
+blocks of the new one. The next multiframe must start at least 7 cycles after that word, counted at the
+GHASH unit's input, which is the gap the proof of the unit covers. Transmit always has words 402 to 407
+of frame 15 in between. On receive any break in that run is a loss, and a loss drops the header copies
+of the next multiframe, so that multiframe is not decrypted and never reaches the GHASH unit. The bound
+checker asserts the gap.
 
 The receiver's association machine (Hunt, Sync, Loss) is what makes recovery automatic. It only ever
 accepts counters above the slot's replay floor and above the multiframe still waiting for a verdict, and

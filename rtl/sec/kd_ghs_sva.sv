@@ -10,7 +10,8 @@ module kd_ghs_sva #(
     parameter BLOCKS = 15232,
     parameter END_WIDX = 401,
     parameter MERGE_DONE = 9,
-    parameter START_GAP = 5,
+    // the gap that the unit's proof covers
+    parameter START_GAP = 7,
     parameter LOOP = 5
 ) (
     input logic                   clk,
@@ -109,7 +110,6 @@ bind kd_ghs kd_ghs_sva #(
     .BLOCKS    (KD_GHS_BLOCKS),
     .END_WIDX  (3 * KD_ROW_WORDS + KD_PAY_LAST_WORD),
     .MERGE_DONE(MERGE_DONE),
-    .START_GAP (MERGE_AAD_LAST + 1),
     .LOOP      (KD_GHS_MUL_STAGES + 1)
 ) u_kd_ghs_sva (
     .clk           (clk),
