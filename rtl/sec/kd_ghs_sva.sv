@@ -10,6 +10,8 @@ module kd_ghs_sva #(
     parameter BLOCKS = 15232,
     parameter END_WIDX = 401,
     parameter MERGE_DONE = 9,
+    // the gap that the unit's proof covers
+    parameter START_GAP = 7,
     parameter LOOP = 5
 ) (
     input logic                   clk,
@@ -41,6 +43,11 @@ module kd_ghs_sva #(
 
   a_end_at_last_payload :
   assert property (@(posedge clk) disable iff (!rst_n) in_end |-> in_valid && in_widx == END_WIDX);
+
+  // a start waits until the merge of the last SMF is clear of stage 2
+  a_start_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_end |=> !(in_valid && in_start) [* START_GAP - 1]);
 
   // AAD blocks of an SMF, counted up to and with the end word
   int aad_count;
