@@ -2,8 +2,10 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
-through it. A second reading of the plan against the requirements added the cases marked R2. Each row
-gives the failing case, its severity, the fix taken into the design and the test or run that covers it.
+through it. A second reading of the plan against the requirements added the cases marked R2. A code
+review of the landed RTL, its known issues and the proofs and tests written after it added the cases
+marked C. Each row gives the failing case, its severity, the fix taken into the design and the test or
+run that covers it.
 
 
 .. list-table::
@@ -115,3 +117,68 @@ gives the failing case, its severity, the fix taken into the design and the test
      - Medium
      - Events cross through a four-phase handshake with a pending flag that merges later events
      - ``test-mgt``, ``make formal`` (event synchronizer)
+   * - C-1
+     - The security controllers held each word for the keystream in about 6,700 flops a direction, with
+       no SECDED, so a memory upset passed silently
+     - Medium
+     - A 16 x 438 circular buffer behind the RAM wrapper with SECDED in each direction, latency
+       unchanged. A double error sends the word as ODU-LCK with no valid tag on transmit, and fails its
+       SMF on receive with the word's ODU bytes set to ones. Both are counted and raise sticky alarms
+     - ``test-sec`` (``ecc_single``, ``ecc_tx``, ``ecc_rx``, ``ecc_both``, ``ecc_sideband``),
+       ``test-ram-sec``, ``test-mgt``, ``test-tb-sec-ecc``, ``test-tb-campaign``
+   * - C-2
+     - After a datapath reset alone the first frames ran on the reset configuration for about seven
+       ``pclk`` cycles, until the configuration was handed over again
+     - Medium
+     - The datapath is held as in reset, inputs ignored and no ``valid`` out, until the first
+       configuration after the reset has landed in ``clk`` (13 to 18 ``clk`` cycles)
+     - ``test-mgt``, ``test-tb-dreset``, ``test-tb-dreset-config``
+   * - C-3
+     - While all lanes rode a cut on the flywheel, words of provisional lanes left the lane receiver
+       flagged aligned and only framing caught them
+     - Medium
+     - Each deskew entry carries a feed mark under its SECDED code, and a word leaves aligned only when
+       every lane feeds. A provisional lane stops feeding 64 lane words after its miss while the line
+       looks cut
+     - ``test-lrx`` (``prov``, ``cutkeep``), ``kd_lrx_sva``
+   * - C-4
+     - A firm lane that had not yet missed its FAS after a cut could join an alignment on its old lock
+     - Medium
+     - Two counted lane FAS misses in a row mark a cut. Every older lock turns provisional and pending
+       candidates are dropped
+     - ``test-lrx`` (``jump``, ``cutjoin``), ``kd_lrx_sva``
+   * - C-5
+     - The read pointer ran one lane word behind the most delayed lane, so a backward slip of one word
+       forced a group realignment and a forward slip blanked every lane for up to 122 words
+     - Medium
+     - The read side runs two lane words behind the most delayed lane and the group refill hold is gone,
+       so a one-word slip either way is absorbed by that lane's relock. 120 words of skew are still
+       absorbed and 121 is the error case
+     - ``test-lrx`` (``slipback``, ``slipfwd``), ``test-tb-skew``, ``test-tb-lane-slip``
+   * - C-6
+     - The skew error pulsed again on each fresh FAS while the skew stayed beyond the limit
+     - Low
+     - One skew error per excursion, rearmed when lane alignment is next declared
+     - ``test-lrx`` (``excursion``), ``test-tb-skew``, ``test-tb-skew-excursion``
+   * - C-7
+     - A deskew error inserted while the lanes were not aligned was never counted
+     - Low
+     - An insertion waits for lane alignment and is given again if alignment ends before it is counted
+     - ``test-lrx`` (``eccwait``), ``test-tb-campaign``
+   * - C-8
+     - A flywheel realignment marking word 407 of frame 15 right after word 401 let the receiver decrypt
+       the next SMF from a plan made before the loss cleared its header copies. Its GHASH started two
+       cycles after the last end, lost its first blocks, and a correct SMF failed as a mismatch
+     - Medium
+     - No decryption at an SMF start while the association is in Loss. The GHASH unit's own need of 7
+       cycles between an end and the next start is specified and asserted
+     - ``test-sec-real-realign_end``, ``test-sec-real-short_gap``, ``make formal`` (``sec_assoc``,
+       ``ghs``), ``kd_ghs_sva``
+   * - C-9
+     - After a datapath reset with every lane cut and ``LOF_SET`` 15, LOF came after 13.1 frames, because
+       the framer followed the start-of-frame flag of the unaligned lane receiver and counted its own
+       frame 0
+     - Medium
+     - The grid follows only lane-aligned frame starts, and frame 0 after a reset is the frame that
+       declares OOF and OOM
+     - ``test-frm-rx``, ``test-tb-dreset-config``
