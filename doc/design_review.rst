@@ -124,8 +124,8 @@ run that covers it.
      - A 16 x 438 circular buffer behind the RAM wrapper with SECDED in each direction, latency
        unchanged. A double error sends the word as ODU-LCK with no valid tag on transmit, and fails its
        SMF on receive with the word's ODU bytes set to ones. Both are counted and raise sticky alarms
-     - ``test-sec`` (``ecc_single``, ``ecc_tx``, ``ecc_rx``, ``ecc_both``, ``ecc_sideband``),
-       ``test-ram-sec``, ``test-mgt``, ``test-tb-sec-ecc``, ``test-tb-campaign``
+     - ``test-sec-ecc_single``, ``-ecc_tx``, ``-ecc_rx``, ``-ecc_both``, ``-ecc_sideband`` and their
+       ``test-sec-real-`` twins, ``test-ram-sec``, ``test-mgt``, ``test-tb-sec-ecc``, ``test-tb-campaign``
    * - C-2
      - After a datapath reset alone the first frames ran on the reset configuration for about seven
        ``pclk`` cycles, until the configuration was handed over again
