@@ -93,9 +93,9 @@ module kd_fv_lrx #(
     end
   endgenerate
 
-  // What the lock promises while the group is aligned: every lane firm, on its own logical lane,
-  // its buffer address matching its line position, and between the read margin and the skew limit
-  // ahead of the read pointer.
+  // What the lock promises while the group is aligned: every lane firm and feeding, on its own
+  // logical lane, its buffer address matching its line position, and between the read margin and
+  // the skew limit ahead of the read pointer.
   wire [KD_LANE_ID_W*LANES-1:0] ids = u_dut.lane_id;
   wire [   LRX_POS_W*LANES-1:0] offsets = u_dut.lane_offset;
   wire [      ADDR_W*LANES-1:0] offset_addrs = u_dut.lane_offset_addr;
@@ -130,7 +130,7 @@ module kd_fv_lrx #(
   endgenerate
 
   wire steady_now = rst_n && started_q && u_dut.aligned && (&lane_lock) && (&lane_ok) &&
-      !u_dut.refill && u_dut.refill_left == 0 &&
+      (&u_dut.feed_s1) &&
       read_offset[LRX_POS_W-1:LRX_WORD_W] < KD_LLM_MOD &&
       read_offset[LRX_WORD_W-1:0] < KD_LANE_FRAME_WORDS;
 

@@ -19,6 +19,9 @@ module kd_lrx_lane (
     take_cand,
     take_confirm,
     group_loss,
+    cut,
+    last_hit,
+    old_back,
     state,
     lane_id,
     offset,
@@ -26,12 +29,15 @@ module kd_lrx_lane (
     req_relock,
     req_confirm,
     hunt_event,
+    hit_event,
+    miss_event,
+    lock_old,
     last_fas,
-    cand_event,
     cand_bitoff,
     cand_llm,
     cand_wpos,
-    aligned_s1
+    aligned_s1,
+    feed_s1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -59,6 +65,9 @@ module kd_lrx_lane (
   input wire take_cand;
   input wire take_confirm;
   input wire group_loss;
+  input wire cut;
+  input wire last_hit;
+  input wire old_back;
   // lock state
   output wire [1:0] state;
   output wire [KD_LANE_ID_W-1:0] lane_id;
@@ -67,13 +76,16 @@ module kd_lrx_lane (
   output wire req_relock;
   output wire req_confirm;
   output wire hunt_event;
+  output wire hit_event;
+  output wire miss_event;
+  output wire lock_old;
   output wire [LRX_FRAME_W-1:0] last_fas;
-  output wire cand_event;
   // latest candidate
   output wire [LRX_OFFSET_W-1:0] cand_bitoff;
   output wire [KD_LLM_W-1:0] cand_llm;
   output wire [LRX_POS_W-1:0] cand_wpos;
-  // aligned word in stage 1
+  // aligned word in stage 1 and its feed mark
   output wire [KD_LANE_W-1:0] aligned_s1;
+  output wire feed_s1;
 
 endmodule

@@ -11,8 +11,10 @@ module kd_lrx_lock (
     lane_req_relock,
     lane_req_confirm,
     lane_hunt_event,
+    lane_hit_event,
+    lane_miss_event,
+    lane_lock_old,
     lane_last_fas,
-    cand_event,
     cand_bitoff,
     cand_llm,
     cand_wpos,
@@ -28,10 +30,11 @@ module kd_lrx_lock (
     take_cand,
     take_confirm,
     group_loss,
+    cut,
+    last_hit,
+    old_back,
     aligned,
     read_offset,
-    refill,
-    refill_words,
     ev_skew_err,
     ev_lane_slip
 );
@@ -54,8 +57,10 @@ module kd_lrx_lock (
   input wire [LANES-1:0] lane_req_relock;
   input wire [LANES-1:0] lane_req_confirm;
   input wire [LANES-1:0] lane_hunt_event;
+  input wire [LANES-1:0] lane_hit_event;
+  input wire [LANES-1:0] lane_miss_event;
+  input wire [LANES-1:0] lane_lock_old;
   input wire [LRX_FRAME_W*LANES-1:0] lane_last_fas;
-  input wire [LANES-1:0] cand_event;
   input wire [LRX_OFFSET_W*LANES-1:0] cand_bitoff;
   input wire [KD_LLM_W*LANES-1:0] cand_llm;
   input wire [LRX_POS_W*LANES-1:0] cand_wpos;
@@ -72,11 +77,12 @@ module kd_lrx_lock (
   output wire [LANES-1:0] take_cand;
   output wire [LANES-1:0] take_confirm;
   output wire group_loss;
+  output wire cut;
+  output wire last_hit;
+  output wire old_back;
   // group alignment
   output wire aligned;
   output wire [LRX_POS_W-1:0] read_offset;
-  output wire refill;
-  output wire [KD_DESKEW_ADDR_W-1:0] refill_words;
   output wire ev_skew_err;
   output wire ev_lane_slip;
 
