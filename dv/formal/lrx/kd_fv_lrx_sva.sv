@@ -9,16 +9,24 @@ module kd_fv_lrx_sva (
     input logic         rst_n,
     input logic         valid_s1,
     input logic [ 16:0] wpos_s1,
+    input logic [  6:0] waddr_s1,
     input logic [ 19:0] lane_lock,
     input logic [ 39:0] lane_state,
     input logic [ 99:0] lane_id,
     input logic [339:0] lane_offset,
     input logic [139:0] lane_offset_addr,
     input logic [319:0] aligned_s1,
+    input logic [ 19:0] feed_s1,
     input logic         aligned,
     input logic [ 16:0] read_offset,
+    input logic [  6:0] read_offset_addr,
     input logic         valid_s2,
     input logic [ 16:0] rpos_s2,
+    input logic [  6:0] raddr_s2,
+    input logic         valid_s4,
+    input logic [ 16:0] rpos_s4,
+    input logic [319:0] lanes_s4,
+    input logic [ 19:0] feed_s4,
     input logic         out_valid,
     input logic [319:0] out_data,
     input logic [ 69:0] out_sb
@@ -32,8 +40,8 @@ module kd_fv_lrx_sva (
   localparam DIST_MIN = LRX_READ_MARGIN;
   localparam DIST_MAX = LRX_READ_MARGIN + KD_SKEW_MAX;
 
-  // Words read within one buffer length of a relock or of alignment can be held out of alignment
-  // by the receiver's own refill rule, so placement is checked only after that.
+  // Words read within one buffer length of the start of a stretch can carry a feed mark written
+  // before it, so placement is checked only after that.
   localparam FED_WORDS = KD_DESKEW_DEPTH + 2;
 
   function automatic int line_words(input logic [16:0] pos);
@@ -71,6 +79,14 @@ module kd_fv_lrx_sva (
   logic [15:0] written[LANES][int];
   int written_in[LANES][int];
   int read_in[int];
+  logic written_feed[LANES][int];
+  int read_any[int];
+  int read_at[int];
+  int stretch_reads = 0;
+  int read_s3 = -1;
+  int read_s4 = -1;
+  bit read_twice;
+  bit overwrite_unread;
   int words_checked = 0;
 
   wire steady_now = rst_n && promises_kept();
@@ -94,14 +110,24 @@ module kd_fv_lrx_sva (
     if (steady && valid_s1) begin
       for (int lane = 0; lane < LANES; lane++) begin
         int pos;
-        pos = line_words(lrx_pos_add(wpos_s1, lane_offset[17*lane+:17]));
-        written[lane][pos]    = aligned_s1[16*lane+:16];
-        written_in[lane][pos] = stretch;
+        pos                     = line_words(lrx_pos_add(wpos_s1, lane_offset[17*lane+:17]));
+        written[lane][pos]      = aligned_s1[16*lane+:16];
+        written_feed[lane][pos] = feed_s1[lane];
+        written_in[lane][pos]   = stretch;
       end
     end
     if (steady && valid_s2 && stretch_words > FED_WORDS) begin
       read_in[line_words(rpos_s2)] = stretch;
     end
+    if (!steady) begin
+      stretch_reads = 0;
+    end else if (valid_s2) begin
+      read_any[line_words(rpos_s2)] = stretch;
+      read_at[line_words(rpos_s2)]  = stretch_reads;
+      stretch_reads++;
+    end
+    read_s4 <= read_s3;
+    read_s3 <= (steady && valid_s2) ? stretch : -1;
   end
 
   // the lane word read now was written in this stretch, on every lane
@@ -112,6 +138,47 @@ module kd_fv_lrx_sva (
     for (int lane = 0; lane < LANES; lane++) begin
       if (!written_in[lane].exists(pos) || written_in[lane][pos] != stretch) begin
         read_was_written = 1'b0;
+      end
+    end
+  endfunction
+
+  // the read now is the first of its line position in this stretch, short of a full wrap
+  always_comb begin
+    int pos;
+    pos = line_words(rpos_s2);
+    read_twice = read_any.exists(pos) && read_any[pos] == stretch &&
+        stretch_reads - read_at[pos] < KD_LLM_MOD * KD_LANE_FRAME_WORDS;
+  end
+
+  // the position whose buffer entry a lane now overwrites was read, if it was written in the stretch
+  always_comb begin
+    overwrite_unread = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int pos;
+      pos = line_words(lrx_pos_add(wpos_s1, lane_offset[17*lane+:17])) - KD_DESKEW_DEPTH;
+      if (pos < 0) pos += KD_LLM_MOD * KD_LANE_FRAME_WORDS;
+      if (written_in[lane].exists(
+              pos
+          ) && written_in[lane][pos] == stretch && !(read_any.exists(
+              pos
+          ) && read_any[pos] == stretch)) begin
+        overwrite_unread = 1'b1;
+      end
+    end
+  end
+
+  // every lane word leaving the deskew buffers that was written and read in this stretch is the
+  // word and feed mark written
+  function automatic bit deskew_read_kept();
+    int pos;
+    pos = line_words(rpos_s4);
+    deskew_read_kept = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (written_in[lane].exists(
+              pos
+          ) && written_in[lane][pos] == stretch && (lanes_s4[16*lane+:16] != written[lane][pos] ||
+                                                    feed_s4[lane] != written_feed[lane][pos])) begin
+        deskew_read_kept = 1'b0;
       end
     end
   endfunction
@@ -176,6 +243,29 @@ module kd_fv_lrx_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       steady && valid_s2 && stretch_words > DIST_MAX + 1 |-> read_was_written());
 
+  a_write_pos :
+  assert property (@(posedge clk) disable iff (!rst_n) waddr_s1 == 7'(line_words(wpos_s1)));
+
+  a_read_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> raddr_s2 == 7'(line_words(
+      rpos_s2
+  )));
+
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> read_offset_addr == 7'(line_words(
+      read_offset
+  )));
+
+  a_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) steady && valid_s2 |-> !read_twice);
+
+  a_read_before_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) steady && valid_s1 |-> !overwrite_unread);
+
+  a_word_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady && valid_s4 && read_s4 == stretch |-> deskew_read_kept());
+
   a_word_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) steady && out_valid |-> aligned_out);
 
@@ -190,16 +280,24 @@ bind kd_lrx kd_fv_lrx_sva u_fv_sva (
     .rst_n           (rst_n),
     .valid_s1        (valid_s1),
     .wpos_s1         (wpos_s1),
+    .waddr_s1        (waddr_s1),
     .lane_lock       (lane_lock),
     .lane_state      (lane_state),
     .lane_id         (lane_id),
     .lane_offset     (lane_offset),
     .lane_offset_addr(lane_offset_addr),
     .aligned_s1      (aligned_s1),
+    .feed_s1         (feed_s1),
     .aligned         (aligned),
     .read_offset     (read_offset),
+    .read_offset_addr(read_offset_addr),
     .valid_s2        (valid_s2),
     .rpos_s2         (rpos_s2),
+    .raddr_s2        (raddr_s2),
+    .valid_s4        (valid_s4),
+    .rpos_s4         (rpos_s4),
+    .lanes_s4        (lanes_s4),
+    .feed_s4         (feed_s4),
     .out_valid       (out_valid),
     .out_data        (out_data),
     .out_sb          (out_sb)
