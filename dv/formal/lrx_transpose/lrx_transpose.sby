@@ -1,0 +1,30 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I. kd_lrx_reorder.v kd_fv_lrx_transpose.sv --top kd_fv_lrx_transpose
+prep -top kd_fv_lrx_transpose
+flatten
+setundef -undriven -anyconst w:slot_q w:pos_q
+setundef -undriven -anyseq
+opt -full
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../../rtl/include/kd_frame.vh
+../../../rtl/include/kd_word.vh
+../../../rtl/include/kd_lrx.vh
+../../../rtl/lrx/kd_lrx_reorder.v
+kd_fv_lrx_transpose.sv
