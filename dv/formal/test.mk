@@ -116,10 +116,23 @@ test-formal-fdec:
 	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,1,,$(BUILD)/test/formal_fdec.log)
 	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,2,+MID_RESETS +DENSITY=100,$(BUILD)/test/formal_fdec_resets.log)
 
-# Deskew and reorder proof, bounded and outside CI (see README)
+# Deskew and reorder in three parts. The slot proof does not finish yet, so it stays outside CI
+# with the bounded whole-unit proof.
 
-.PHONY: formal-slow formal-lrx formal-lrx-cover
-formal-slow: formal-lrx
+.PHONY: formal-lrx_deskew formal-lrx_reorder formal-lrx_transpose formal-slow formal-lrx formal-lrx-cover
+FORMAL_PROOFS += lrx_deskew lrx_transpose
+formal: formal-lrx_deskew formal-lrx_transpose
+
+formal-lrx_deskew:
+	$(call kd_sby,lrx_deskew,,lrx_deskew)
+
+formal-lrx_reorder:
+	$(call kd_sby,lrx_reorder,,lrx_reorder)
+
+formal-lrx_transpose:
+	$(call kd_sby,lrx_transpose,,lrx_transpose)
+
+formal-slow: formal-lrx formal-lrx_reorder
 
 formal-lrx:
 	$(call kd_sby,lrx,bmc deskew,lrx)
