@@ -87,7 +87,7 @@ module kd_fv_mgt_cmd #(
   wire [255:0] key_ld_key;
   wire [ 63:0] key_ld_ctr;
   wire         zeroize;
-  wire [  6:0] inj;
+  wire [ 10:0] inj;
   wire [ 31:0] prdata;
   wire         pready;
   wire         pslverr;
@@ -138,6 +138,10 @@ module kd_fv_mgt_cmd #(
       .inj_lrx_ecc_double (inj[4]),
       .inj_fdec_ecc_single(inj[5]),
       .inj_fdec_ecc_double(inj[6]),
+      .inj_stx_ecc_single (inj[7]),
+      .inj_stx_ecc_double (inj[8]),
+      .inj_srx_ecc_single (inj[9]),
+      .inj_srx_ecc_double (inj[10]),
       .st_lane_lock       (20'd0),
       .st_lane_align      (1'b0),
       .st_oof             (1'b0),
@@ -182,12 +186,16 @@ module kd_fv_mgt_cmd #(
       .ev_lrx_ecc_uncorr  (1'b0),
       .ev_fdec_ecc_corr   (1'b0),
       .ev_fdec_ecc_uncorr (1'b0),
+      .ev_stx_ecc_corr    (1'b0),
+      .ev_stx_ecc_uncorr  (1'b0),
+      .ev_srx_ecc_corr    (1'b0),
+      .ev_srx_ecc_uncorr  (1'b0),
       .ev_prbs_err        (100'd0)
   );
 
   // commands as issued in pclk and pulses as seen at clk edges
-  wire [11:0] cmd_vec = {u_mgt.mgt_cmd_inj, u_mgt.mgt_cmd_op};
-  wire [11:0] pulse_vec = {
+  wire [15:0] cmd_vec = {u_mgt.mgt_cmd_inj, u_mgt.mgt_cmd_op};
+  wire [15:0] pulse_vec = {
     inj, zeroize, key_ld_rx, key_ld_tx, u_mgt.mgt_snap_clear, u_mgt.mgt_snap
   };
 
@@ -201,11 +209,11 @@ module kd_fv_mgt_cmd #(
 
   wire        clk_edge = clk && !clk_p;
   wire        issue = u_mgt.mgt_cmd_req_p && !cmd_req_p;
-  wire        pulse = clk_edge && (pulse_vec != 12'd0);
+  wire        pulse = clk_edge && (pulse_vec != 16'd0);
 
   // the command in flight
   reg         owed_q = 1'b0;
-  reg  [11:0] expect_q = 12'd0;
+  reg  [15:0] expect_q = 16'd0;
   reg  [ 7:0] owed_cycles_q = 8'd0;
 
   // a command with no reset since it was issued
@@ -242,14 +250,14 @@ module kd_fv_mgt_cmd #(
   end
 
   always @(posedge formal_clk) begin
-    a_issue_nonzero : assert property (DELIVERY_ONLY || !issue || cmd_vec != 12'd0);
+    a_issue_nonzero : assert property (DELIVERY_ONLY || !issue || cmd_vec != 16'd0);
     a_no_spurious : assert property (DELIVERY_ONLY || !pulse || owed_q);
     a_pulse_matches : assert property (DELIVERY_ONLY || !pulse || pulse_vec == expect_q);
     a_one_outstanding : assert property (MID_RESETS || !issue || !owed_q);
     a_delivered : assert property (MID_RESETS || owed_cycles_q <= DELIVER_CYCLES);
     a_delivered_after_reset : assert property (clean_cycles_q <= DELIVER_CYCLES);
     c_pulse : cover property (pulse);
-    c_second : cover property (issue && expect_q != 12'd0);
+    c_second : cover property (issue && expect_q != 16'd0);
   end
 
 endmodule

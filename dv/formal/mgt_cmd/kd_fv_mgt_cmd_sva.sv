@@ -8,13 +8,13 @@ module kd_fv_mgt_cmd_sva #(
     input logic       presetn,
     input logic       cmd_req,
     input logic [4:0] cmd_op,
-    input logic [6:0] cmd_inj,
+    input logic [10:0] cmd_inj,
     input logic       snap,
     input logic       snap_clear,
     input logic       key_ld_tx,
     input logic       key_ld_rx,
     input logic       zeroize,
-    input logic [6:0] inj
+    input logic [10:0] inj
 );
 
   // After a reset in mid-handshake a command can be dropped, so the checks that every command
@@ -25,14 +25,14 @@ module kd_fv_mgt_cmd_sva #(
     mid_resets = $test$plusargs("MID_RESETS");
   end
 
-  wire  [11:0] cmd_vec = {cmd_inj, cmd_op};
-  wire  [11:0] pulse_vec = {inj, zeroize, key_ld_rx, key_ld_tx, snap_clear, snap};
-  wire         pulse = pulse_vec != 12'd0;
+  wire  [15:0] cmd_vec = {cmd_inj, cmd_op};
+  wire  [15:0] pulse_vec = {inj, zeroize, key_ld_rx, key_ld_tx, snap_clear, snap};
+  wire         pulse = pulse_vec != 16'd0;
 
   // the command in flight, set in pclk and cleared in clk
   logic        cmd_req_p = 1'b0;
   logic        owed = 1'b0;
-  logic [11:0] expected = 12'd0;
+  logic [15:0] expected = 16'd0;
 
   always @(posedge pclk) begin
     cmd_req_p <= cmd_req;
@@ -64,7 +64,7 @@ module kd_fv_mgt_cmd_sva #(
   end
 
   a_issue_nonzero :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(cmd_req) |-> cmd_vec != 12'd0);
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(cmd_req) |-> cmd_vec != 16'd0);
 
   a_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) pulse |-> owed);
@@ -99,6 +99,10 @@ bind kd_mgt kd_fv_mgt_cmd_sva u_fv_sva (
     .key_ld_rx(key_ld_rx),
     .zeroize(zeroize),
     .inj({
+      inj_srx_ecc_double,
+      inj_srx_ecc_single,
+      inj_stx_ecc_double,
+      inj_stx_ecc_single,
       inj_fdec_ecc_double,
       inj_fdec_ecc_single,
       inj_lrx_ecc_double,

@@ -31,7 +31,7 @@ module tb_fv_mgt_cmd;
   wire  [255:0] key_ld_key;
   wire  [ 63:0] key_ld_ctr;
   wire          zeroize;
-  wire  [  6:0] inj;
+  wire  [ 10:0] inj;
   wire  [ 31:0] prdata;
   wire          pready;
   wire          pslverr;
@@ -81,6 +81,10 @@ module tb_fv_mgt_cmd;
       .inj_lrx_ecc_double (inj[4]),
       .inj_fdec_ecc_single(inj[5]),
       .inj_fdec_ecc_double(inj[6]),
+      .inj_stx_ecc_single (inj[7]),
+      .inj_stx_ecc_double (inj[8]),
+      .inj_srx_ecc_single (inj[9]),
+      .inj_srx_ecc_double (inj[10]),
       .st_lane_lock       (20'd0),
       .st_lane_align      (1'b0),
       .st_oof             (1'b0),
@@ -125,6 +129,10 @@ module tb_fv_mgt_cmd;
       .ev_lrx_ecc_uncorr  (1'b0),
       .ev_fdec_ecc_corr   (1'b0),
       .ev_fdec_ecc_uncorr (1'b0),
+      .ev_stx_ecc_corr    (1'b0),
+      .ev_stx_ecc_uncorr  (1'b0),
+      .ev_srx_ecc_corr    (1'b0),
+      .ev_srx_ecc_uncorr  (1'b0),
       .ev_prbs_err        (100'd0)
   );
 
@@ -143,7 +151,7 @@ module tb_fv_mgt_cmd;
   end
 
   always @(posedge clk) begin
-    if (rst_n && (key_ld_tx || key_ld_rx || zeroize || inj != 7'd0 || u_mgt.mgt_snap ||
+    if (rst_n && (key_ld_tx || key_ld_rx || zeroize || inj != 11'd0 || u_mgt.mgt_snap ||
                   u_mgt.mgt_snap_clear)) begin
       pulses <= pulses + 1;
     end
@@ -203,7 +211,7 @@ module tb_fv_mgt_cmd;
       if ($urandom_range(1)) begin
         apb_write(KD_REG_CMD, data);
       end else begin
-        apb_write(KD_REG_INJECT, 32'($urandom_range(127)));
+        apb_write(KD_REG_INJECT, 32'($urandom_range((1 << KD_INJ_W) - 1)));
       end
       repeat ($urandom_range(12)) @(posedge pclk);
     end
