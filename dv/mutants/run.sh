@@ -14,7 +14,7 @@ jobs=${MUTANT_JOBS:-2}
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$1/"
+  cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/pnr" "$root/syn" "$root/Makefile" "$1/"
 }
 
 # first line of the log that says why the test stopped
