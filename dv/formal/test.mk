@@ -116,29 +116,29 @@ test-formal-fdec:
 	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,1,,$(BUILD)/test/formal_fdec.log)
 	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,2,+MID_RESETS +DENSITY=100,$(BUILD)/test/formal_fdec_resets.log)
 
-# Deskew and reorder in three parts. The slot proof does not finish yet, so it stays outside CI
-# with the bounded whole-unit proof.
+# Deskew and reorder in four parts
 
-.PHONY: formal-lrx_deskew formal-lrx_reorder formal-lrx_transpose formal-slow formal-lrx formal-lrx-cover
-FORMAL_PROOFS += lrx_deskew lrx_transpose
-formal: formal-lrx_deskew formal-lrx_transpose
+.PHONY: formal-lrx_deskew formal-lrx_pointer formal-lrx_slot formal-lrx_word formal-lrx_transpose formal-lrx-cover
+FORMAL_PROOFS += lrx_deskew lrx_pointer lrx_slot lrx_word lrx_transpose
+formal: formal-lrx_deskew formal-lrx_pointer formal-lrx_slot formal-lrx_word formal-lrx_transpose
 
 formal-lrx_deskew:
 	$(call kd_sby,lrx_deskew,,lrx_deskew)
 
-formal-lrx_reorder:
-	$(call kd_sby,lrx_reorder,,lrx_reorder)
+formal-lrx_pointer:
+	$(call kd_sby,lrx,pointer,lrx_pointer)
+
+formal-lrx_slot:
+	$(call kd_sby,lrx,slot,lrx_slot)
+
+formal-lrx_word:
+	$(call kd_sby,lrx,word word_cover,lrx_word)
 
 formal-lrx_transpose:
 	$(call kd_sby,lrx_transpose,,lrx_transpose)
 
-formal-slow: formal-lrx formal-lrx_reorder
-
-formal-lrx:
-	$(call kd_sby,lrx,bmc deskew,lrx)
-
 formal-lrx-cover:
-	$(call kd_sby,lrx,cover,lrx_cover)
+	$(call kd_sby,lrx,whole_cover,lrx_cover)
 
 # the lane receiver's own testbench with the deskew checker bound in, in runs that reach alignment
 TESTS += test-formal-lrx

@@ -23,10 +23,17 @@ module kd_fv_lrx_sva (
     input logic         valid_s2,
     input logic [ 16:0] rpos_s2,
     input logic [  6:0] raddr_s2,
+    input logic [ 16:0] rpos_s3,
+    input logic [ 99:0] slot_s3,
     input logic         valid_s4,
     input logic [ 16:0] rpos_s4,
+    input logic [399:0] select_s4,
     input logic [319:0] lanes_s4,
     input logic [ 19:0] feed_s4,
+    input logic         valid_s5,
+    input logic         aligned_s5,
+    input logic [ 16:0] rpos_s5,
+    input logic [319:0] slots_s5,
     input logic         out_valid,
     input logic [319:0] out_data,
     input logic [ 69:0] out_sb
@@ -53,8 +60,8 @@ module kd_fv_lrx_sva (
   function automatic bit promises_kept();
     promises_kept = aligned && (&lane_lock);
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane_state[2*lane+:2] != LRX_FIRM) promises_kept = 1'b0;
       int ahead;
+      if (lane_state[2*lane+:2] != LRX_FIRM) promises_kept = 1'b0;
       ahead = line_words(lane_offset[17*lane+:17]) - line_words(read_offset);
       if (ahead < 0) ahead += KD_LLM_MOD * KD_LANE_FRAME_WORDS;
       if (lane_id[5*lane+:5] >= LANES || ahead < DIST_MIN || ahead > DIST_MAX ||
@@ -239,22 +246,168 @@ module kd_fv_lrx_sva (
     end
   end
 
+  // The pointer checks need only a fixed read offset and, for a lane, its own promises.
+  function automatic bit in_range(input logic [16:0] pos);
+    in_range = pos[16:9] < KD_LLM_MOD && pos[8:0] < KD_LANE_FRAME_WORDS;
+  endfunction
+
+  function automatic logic [4:0] slot_of(input logic [4:0] logical, input logic [16:0] pos);
+    logic [4:0] rotation;
+    rotation = lrx_mod20(pos[16:9]);
+    slot_of  = (logical >= rotation) ? logical - rotation : logical + 5'(LANES) - rotation;
+  endfunction
+
+  function automatic bit lane_fits(int lane);
+    lane_fits = in_range(lane_offset[17*lane+:17]) &&
+        lane_offset_addr[7*lane+:7] == 7'(line_words(lane_offset[17*lane+:17]));
+  endfunction
+
+  logic read_fixed_q = 1'b0;
+  int read_age = 0;
+  int steady_age = 0;
+  logic [16:0] rpos_past[3];
+  logic [2:0] valid_past;
+  logic [319:0] lanes_past;
+  logic fed_past;
+  wire read_fixed_now = rst_n && in_range(read_offset);
+  wire read_fixed = read_fixed_now && read_fixed_q && read_offset == read_offset_q;
+
+  always @(posedge clk) begin
+    read_fixed_q <= read_fixed_now;
+    read_age     <= read_fixed ? (read_age < 3 ? read_age + 1 : 3) : 0;
+    steady_age   <= steady ? (steady_age < 4 ? steady_age + 1 : 4) : 0;
+    rpos_past[0] <= rpos_s2;
+    rpos_past[1] <= rpos_past[0];
+    rpos_past[2] <= rpos_past[1];
+    valid_past   <= {valid_past[1:0], valid_s2};
+    lanes_past   <= lanes_s4;
+    fed_past     <= &feed_s4;
+  end
+
+  function automatic bit lanes_write_in_place();
+    lanes_write_in_place = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_fits(
+              lane
+          ) && 7'(waddr_s1 + lane_offset_addr[7*lane+:7]) != 7'(line_words(
+              lrx_pos_add(wpos_s1, lane_offset[17*lane+:17])
+          ))) begin
+        lanes_write_in_place = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic bit lanes_keep_distance();
+    lanes_keep_distance = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [16:0] ahead;
+      ahead = lrx_pos_sub(lane_offset[17*lane+:17], read_offset);
+      if (lane_fits(
+              lane
+          ) && ahead[16:9] == 0 &&
+              7'(lane_offset_addr[7*lane+:7] - read_offset_addr) != ahead[6:0]) begin
+        lanes_keep_distance = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic bit slots_mapped();
+    slots_mapped = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (slot_s3[5*lane+:5] != slot_of(lane_id[5*lane+:5], rpos_s3)) slots_mapped = 1'b0;
+    end
+  endfunction
+
+  function automatic bit lanes_selected();
+    lanes_selected = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int slot = 0; slot < LANES; slot++) begin
+        if (select_s4[LANES*slot+lane] != (slot_of(lane_id[5*lane+:5], rpos_s4) == slot)) begin
+          lanes_selected = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit slots_single();
+    slots_single = 1'b1;
+    for (int slot = 0; slot < LANES; slot++) begin
+      if ($countones(select_s4[LANES*slot+:LANES]) != 1) slots_single = 1'b0;
+    end
+  endfunction
+
+  function automatic bit slots_unique();
+    slots_unique = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int other = lane + 1; other < LANES; other++) begin
+        if (slot_of(lane_id[5*lane+:5], rpos_s4) == slot_of(lane_id[5*other+:5], rpos_s4)) begin
+          slots_unique = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit words_in_slots();
+    words_in_slots = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (slots_s5[16*slot_of(lane_id[5*lane+:5], rpos_s5)+:16] != lanes_past[16*lane+:16]) begin
+        words_in_slots = 1'b0;
+      end
+    end
+  endfunction
+
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       steady && valid_s2 && stretch_words > DIST_MAX + 1 |-> read_was_written());
 
   a_write_pos :
-  assert property (@(posedge clk) disable iff (!rst_n) waddr_s1 == 7'(line_words(wpos_s1)));
+  assert property (@(posedge clk) disable iff (!rst_n) in_range(
+      wpos_s1
+  ) && waddr_s1 == 7'(line_words(
+      wpos_s1
+  )));
 
   a_read_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) steady |-> raddr_s2 == 7'(line_words(
+  assert property (@(posedge clk) disable iff (!rst_n) read_fixed |-> in_range(
+      rpos_s2
+  ) && raddr_s2 == 7'(line_words(
       rpos_s2
   )));
 
+  a_read_step :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fixed && read_age >= 1 |->
+      rpos_s2 == (valid_s2 ? lrx_pos_inc(
+      rpos_past[0]
+  ) : rpos_past[0]));
+
+  a_read_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fixed && read_age >= 3 |-> rpos_s5 == rpos_past[2] && valid_s5 == valid_past[2]);
+
+  a_lane_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_write_in_place());
+
   a_window :
-  assert property (@(posedge clk) disable iff (!rst_n) steady |-> read_offset_addr == 7'(line_words(
-      read_offset
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) read_fixed |-> lanes_keep_distance());
+
+  a_slot_map :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> slots_mapped());
+
+  a_lane_select :
+  assert property (@(posedge clk) disable iff (!rst_n) steady && steady_age >= 1 |-> lanes_selected());
+
+  a_slot_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> slots_unique());
+
+  a_slot_select :
+  assert property (@(posedge clk) disable iff (!rst_n) steady && steady_age >= 1 |-> slots_single());
+
+  a_word_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) steady && steady_age >= 2 |-> words_in_slots());
+
+  a_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady && steady_age >= 4 && fed_past |-> aligned_s5);
 
   a_read_once :
   assert property (@(posedge clk) disable iff (!rst_n) steady && valid_s2 |-> !read_twice);
@@ -294,10 +447,17 @@ bind kd_lrx kd_fv_lrx_sva u_fv_sva (
     .valid_s2        (valid_s2),
     .rpos_s2         (rpos_s2),
     .raddr_s2        (raddr_s2),
+    .rpos_s3         (rpos_s3),
+    .slot_s3         (slot_s3),
     .valid_s4        (valid_s4),
     .rpos_s4         (rpos_s4),
+    .select_s4       (select_s4),
     .lanes_s4        (lanes_s4),
     .feed_s4         (feed_s4),
+    .valid_s5        (u_reorder.valid_s5),
+    .aligned_s5      (u_reorder.aligned_s5),
+    .rpos_s5         (u_reorder.rpos_s5),
+    .slots_s5        (u_reorder.slots_s5),
     .out_valid       (out_valid),
     .out_data        (out_data),
     .out_sb          (out_sb)
