@@ -116,7 +116,7 @@ test-formal-fdec:
 	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,1,,$(BUILD)/test/formal_fdec.log)
 	$(call kd_sim,dv/formal/fdec/tb_fv_fdec.f,tb_fv_fdec,2,+MID_RESETS +DENSITY=100,$(BUILD)/test/formal_fdec_resets.log)
 
-# Deskew and reorder in four parts
+# Deskew and reorder in five parts
 
 .PHONY: formal-lrx_deskew formal-lrx_pointer formal-lrx_slot formal-lrx_word formal-lrx_transpose formal-lrx-cover
 FORMAL_PROOFS += lrx_deskew lrx_pointer lrx_slot lrx_word lrx_transpose
@@ -140,7 +140,7 @@ formal-lrx_transpose:
 formal-lrx-cover:
 	$(call kd_sby,lrx,whole_cover,lrx_cover)
 
-# the lane receiver's own testbench with the deskew checker bound in, in runs that reach alignment
+# the lane receiver's own testbench with the deskew and reorder checker bound in, in runs that reach alignment
 TESTS += test-formal-lrx
 test-formal-lrx:
 	$(call kd_sim,dv/formal/lrx/tb_fv_lrx.f,tb_lrx,1,+MODE=random +SEED=1 +VALID=82 $(call kd_rand_init,1,kd_lrx),$(BUILD)/test/formal_lrx.log)
