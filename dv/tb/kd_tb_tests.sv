@@ -1087,6 +1087,7 @@ module kd_tb_tests;
   endtask
 
   `include "kd_tb_release_tests.svh"
+  `include "kd_tb_regs_test.svh"
 
   function automatic int total_errors();
     return errors + tb_otne.u_sb_ab.errors + tb_otne.u_sb_ba.errors + tb_otne.u_sb_ab.model_errors +
@@ -1158,6 +1159,10 @@ module kd_tb_tests;
         smf_wanted = 8;
         tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
       end
+      "regs", "regs-presetn-status": begin
+        frames_wanted = 0;
+        smf_wanted = 0;
+      end
       "latency": begin
         frames_wanted = 64;
         smf_wanted = 4;
@@ -1214,6 +1219,11 @@ module kd_tb_tests;
       tb_otne.u_reference.slot = tx_slot_ab;
       tb_otne.u_sb_ab.stream = 2;
       $display("B receives from the testbench's reference transmitter");
+    end
+
+    if (test inside {"regs", "regs-presetn-status"}) begin
+      registers_test();
+      $finish;
     end
 
     // resets released on their own clocks

@@ -63,3 +63,18 @@ $(eval $(call kd_tb_test,dreset-config,23,+TEST=dreset-config,))
 $(eval $(call kd_tb_test,sec-ecc,24,+TEST=sec-ecc,))
 $(eval $(call kd_tb_test,lane-slip,25,+TEST=lane-slip,))
 $(eval $(call kd_tb_test,skew-excursion,26,+TEST=skew-excursion,))
+
+# the register map and the APB access rules, mostly without traffic, and the C header against the map
+$(eval $(call kd_tb_test,regs,27,+TEST=regs,))
+test-tb-regs: test-regs-header
+
+.PHONY: test-regs-header
+test-regs-header:
+	$(PYTHON) dv/tb/check_regs_header.py doc/registers.rst sw/kd_otne_regs.h
+
+# STATUS at its reset value on edges 3 and 4 after a management reset, listed as a known issue
+# because CMD_BUSY and CFG_BUSY read 1 there
+TESTS_XFAIL += test-tb-regs-presetn-status
+.PHONY: test-tb-regs-presetn-status
+test-tb-regs-presetn-status: model-lib
+	$(call kd_sim_xfail,dv/tb/tb.f,tb_otne,28,+TEST=regs-presetn-status $(call kd_rand_init,28,kd_otne),$(BUILD)/tb/regs-presetn-status.log)

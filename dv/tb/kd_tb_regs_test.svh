@@ -1,0 +1,1145 @@
+// Register map and APB access rules, without traffic for the most part
+
+  // register classes
+  localparam int REG_NONE = 0;
+  localparam int REG_RO = 1;
+  localparam int REG_RW = 2;
+  localparam int REG_WO = 3;
+  localparam int REG_W1C = 4;
+  localparam int REG_BANK = 5;
+
+  // offsets
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h010;
+  localparam logic [11:0] REG_LOF_THR = 12'h014;
+  localparam logic [11:0] REG_LOM_THR = 12'h018;
+  localparam logic [11:0] REG_MISMATCH_LIMIT = 12'h01C;
+  localparam logic [11:0] REG_TX_AID = 12'h020;
+  localparam logic [11:0] REG_RX_AID = 12'h024;
+  localparam logic [11:0] REG_CMD = 12'h030;
+  localparam logic [11:0] REG_INJECT = 12'h034;
+  localparam logic [11:0] REG_KEY0 = 12'h040;
+  localparam logic [11:0] REG_KEY7 = 12'h05C;
+  localparam logic [11:0] REG_LOAD_CTR_LO = 12'h060;
+  localparam logic [11:0] REG_LOAD_CTR_HI = 12'h064;
+  localparam logic [11:0] REG_STATUS = 12'h070;
+  localparam logic [11:0] REG_LANE_LOCK = 12'h074;
+  localparam logic [11:0] REG_ALARM = 12'h080;
+  localparam logic [11:0] REG_IRQ_EN = 12'h084;
+  localparam logic [11:0] REG_CNT_FIRST = 12'h100;
+  localparam logic [11:0] REG_CNT_LAST = 12'h164;
+  localparam logic [11:0] REG_CNT_STX_ECC_CORR = 12'h158;
+  localparam logic [11:0] REG_CNT_STX_ECC_UNCORR = 12'h15C;
+  localparam logic [11:0] REG_PRBS_FIRST = 12'h180;
+  localparam logic [11:0] REG_PRBS_LAST = 12'h1CC;
+  localparam logic [11:0] REG_TX_CTR0_LO = 12'h1E0;
+  localparam logic [11:0] REG_RX_FLOOR0_LO = 12'h1F0;
+  localparam logic [11:0] REG_BANK_LAST = 12'h1FC;
+
+  // reset values and implemented bits
+  localparam logic [31:0] RESET_ID = 32'h4B44_4F54;
+  localparam logic [31:0] RESET_VERSION = 32'h0001_0000;
+  localparam logic [31:0] RESET_CTRL = 32'h0000_0004;
+  localparam logic [31:0] RESET_THR = 32'h0A08_0A08;
+  localparam logic [31:0] RESET_MISMATCH_LIMIT = 32'h0000_0003;
+  localparam logic [31:0] MASK_CTRL = 32'h0000_017F;
+  localparam logic [31:0] MASK_MISMATCH_LIMIT = 32'h0000_000F;
+  localparam logic [31:0] MASK_IRQ_EN = 32'h0FFF_FFFF;
+
+  // STATUS
+  localparam logic [31:0] STAT_LANE_ALIGN = 32'h1 << 0;
+  localparam logic [31:0] STAT_OOF = 32'h1 << 1;
+  localparam logic [31:0] STAT_OOM = 32'h1 << 3;
+  localparam logic [31:0] STAT_TX_SLOT_ACTIVE = 32'h1 << 10;
+  localparam int STAT_TX_SLOT_READY_SHIFT = 12;
+  localparam int STAT_RX_SLOT_READY_SHIFT = 14;
+  localparam logic [31:0] STAT_SLOT_READY = 32'hF << 12;
+  localparam logic [31:0] STAT_TX_KEY_BUSY = 32'h1 << 18;
+  localparam logic [31:0] STAT_RX_KEY_BUSY = 32'h1 << 19;
+  localparam logic [31:0] STAT_CMD_BUSY = 32'h1 << 20;
+  localparam logic [31:0] STAT_CFG_BUSY = 32'h1 << 21;
+  localparam logic [31:0] STAT_DP_READY = 32'h1 << 22;
+  localparam logic [31:0] STAT_DATAPATH = 32'h000F_FFFF;
+  localparam logic [31:0] STAT_KEY_STAGED = 32'hFF00_0000;
+
+  // with no line input the receiver stays out of lane alignment, frame and multiframe
+  localparam logic [31:0] STAT_IDLE = STAT_DP_READY | STAT_OOF | STAT_OOM;
+
+  // ALARM
+  localparam logic [31:0] ALM_LANE_ALIGN_LOSS = 32'h1 << 0;
+  localparam logic [31:0] ALM_OOF = 32'h1 << 1;
+  localparam logic [31:0] ALM_OOM = 32'h1 << 3;
+  localparam logic [31:0] ALM_STX_SINGLE = 32'h1 << 24;
+  localparam logic [31:0] ALM_STX_DOUBLE = 32'h1 << 25;
+  localparam logic [31:0] ALM_IDLE = ALM_LANE_ALIGN_LOSS | ALM_OOF | ALM_OOM;
+
+  // CMD and INJECT
+  localparam logic [31:0] COMMAND_SNAPSHOT = 32'h1;
+  localparam logic [31:0] COMMAND_SNAPSHOT_CLEAR = 32'h2;
+  localparam logic [31:0] COMMAND_KEY_LOAD = 32'h4;
+  localparam logic [31:0] COMMAND_ZEROIZE = 32'h8;
+  localparam int COMMAND_KEY_DIR = 8;
+  localparam int COMMAND_KEY_SLOT = 9;
+  localparam logic [31:0] INJ_STX_SINGLE = 32'h1 << 7;
+  localparam logic [31:0] INJ_STX_DOUBLE = 32'h1 << 8;
+
+  int regs_checks = 0;
+
+  function automatic void regs_check(input bit ok, input string msg);
+    regs_checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  function automatic string side(input bit is_a);
+    return is_a ? "A" : "B";
+  endfunction
+
+  function automatic int reg_kind(input logic [11:0] addr);
+    if (addr[1:0] != 2'b00) return REG_NONE;
+    case (addr)
+      REG_ID, REG_VERSION, REG_STATUS, REG_LANE_LOCK: return REG_RO;
+      REG_CTRL, REG_LOF_THR, REG_LOM_THR, REG_MISMATCH_LIMIT, REG_TX_AID, REG_RX_AID,
+          REG_LOAD_CTR_LO, REG_LOAD_CTR_HI, REG_IRQ_EN:
+      return REG_RW;
+      REG_CMD, REG_INJECT: return REG_WO;
+      REG_ALARM: return REG_W1C;
+      default: ;
+    endcase
+    if (addr >= REG_KEY0 && addr <= REG_KEY7) return REG_WO;
+    if (addr >= REG_CNT_FIRST && addr <= REG_CNT_LAST) return REG_BANK;
+    if (addr >= REG_PRBS_FIRST && addr <= REG_PRBS_LAST) return REG_BANK;
+    if (addr >= REG_TX_CTR0_LO && addr <= REG_BANK_LAST) return REG_BANK;
+    return REG_NONE;
+  endfunction
+
+  function automatic logic [31:0] rw_reset(input logic [11:0] addr);
+    case (addr)
+      REG_CTRL: return RESET_CTRL;
+      REG_LOF_THR, REG_LOM_THR: return RESET_THR;
+      REG_MISMATCH_LIMIT: return RESET_MISMATCH_LIMIT;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] rw_mask(input logic [11:0] addr);
+    case (addr)
+      REG_CTRL: return MASK_CTRL;
+      REG_MISMATCH_LIMIT: return MASK_MISMATCH_LIMIT;
+      REG_IRQ_EN: return MASK_IRQ_EN;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  function automatic bit is_config(input logic [11:0] addr);
+    return addr >= REG_CTRL && addr <= REG_RX_AID;
+  endfunction
+
+  localparam logic [11:0] RW_REGS[9] = '{
+      REG_CTRL,
+      REG_LOF_THR,
+      REG_LOM_THR,
+      REG_MISMATCH_LIMIT,
+      REG_TX_AID,
+      REG_RX_AID,
+      REG_LOAD_CTR_LO,
+      REG_LOAD_CTR_HI,
+      REG_IRQ_EN
+  };
+
+  // ---------------------------------------------------------------------------------------------
+  // APB driven straight from here, for strobes, protection and exact edges
+
+  task automatic bus_set(input bit is_a, input bit sel, input bit enable, input bit write,
+                         input logic [11:0] addr, input logic [31:0] wdata, input logic [3:0] strb,
+                         input logic [2:0] prot);
+    if (is_a) begin
+      tb_otne.u_apb_a.psel <= sel;
+      tb_otne.u_apb_a.penable <= enable;
+      tb_otne.u_apb_a.pwrite <= write;
+      tb_otne.u_apb_a.paddr <= addr;
+      tb_otne.u_apb_a.pwdata <= wdata;
+      tb_otne.u_apb_a.pstrb <= strb;
+      tb_otne.u_apb_a.pprot <= prot;
+    end else begin
+      tb_otne.u_apb_b.psel <= sel;
+      tb_otne.u_apb_b.penable <= enable;
+      tb_otne.u_apb_b.pwrite <= write;
+      tb_otne.u_apb_b.paddr <= addr;
+      tb_otne.u_apb_b.pwdata <= wdata;
+      tb_otne.u_apb_b.pstrb <= strb;
+      tb_otne.u_apb_b.pprot <= prot;
+    end
+  endtask
+
+  // The setup phase is sampled on the next pclk edge and the transfer completes on the edge after,
+  // so calls made right after an edge run back to back. The response is sampled on the falling
+  // edge ahead of the completing edge, where the slave must already drive it.
+  task automatic apb_raw(input bit is_a, input bit write, input logic [11:0] addr,
+                         input logic [31:0] wdata, input logic [3:0] strb, input logic [2:0] prot,
+                         output logic [31:0] rdata, output bit err);
+    logic ready;
+    logic slverr;
+    bus_set(is_a, 1'b1, 1'b0, write, addr, wdata, strb, prot);
+    @(posedge tb_otne.pclk);
+    bus_set(is_a, 1'b1, 1'b1, write, addr, wdata, strb, prot);
+    for (int wait_states = 0; wait_states < 8; wait_states++) begin
+      @(negedge tb_otne.pclk);
+      ready = is_a ? tb_otne.a_pready : tb_otne.b_pready;
+      rdata = is_a ? tb_otne.a_prdata : tb_otne.b_prdata;
+      slverr = is_a ? tb_otne.a_pslverr : tb_otne.b_pslverr;
+      @(posedge tb_otne.pclk);
+      if (ready === 1'b1) break;
+      if (wait_states == 0)
+        fail($sformatf("%s: %s of %03h has a wait state, pready must stay high", side(is_a),
+                       write ? "write" : "read", addr));
+      if (wait_states == 7) slverr = 1'b1;
+    end
+    bus_set(is_a, 1'b0, 1'b0, 1'b0, 12'h0, 32'h0, 4'h0, 3'h0);
+    regs_check(!$isunknown({rdata, slverr}), $sformatf(
+               "%s: %s of %03h answers prdata %h pslverr %b", side(is_a), write ? "write" : "read",
+               addr, rdata, slverr));
+    err = slverr === 1'b1;
+  endtask
+
+  // one full-word transfer after an idle cycle
+  task automatic reg_access(input bit is_a, input bit write, input logic [11:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output bit err);
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, write, addr, wdata, write ? 4'hF : 4'h0, 3'b000, rdata, err);
+  endtask
+
+  task automatic reg_read(input bit is_a, input logic [11:0] addr, output logic [31:0] value);
+    bit err;
+    reg_access(is_a, 0, addr, 32'h0, value, err);
+    regs_check(!err, $sformatf("%s: read of %03h refused", side(is_a), addr));
+  endtask
+
+  task automatic reg_write(input bit is_a, input logic [11:0] addr, input logic [31:0] value);
+    logic [31:0] unused;
+    bit err;
+    reg_access(is_a, 1, addr, value, unused, err);
+    regs_check(!err, $sformatf("%s: write of %08h to %03h refused", side(is_a), value, addr));
+  endtask
+
+  task automatic expect_read(input bit is_a, input logic [11:0] addr, input logic [31:0] want,
+                             input string what);
+    logic [31:0] value;
+    reg_read(is_a, addr, value);
+    regs_check(value == want, $sformatf(
+               "%s: %03h reads %08h %s, expected %08h", side(is_a), addr, value, what, want));
+  endtask
+
+  // a refused read answers pslverr and zero
+  task automatic expect_read_refused(input bit is_a, input logic [11:0] addr, input string what);
+    logic [31:0] value;
+    bit err;
+    reg_access(is_a, 0, addr, 32'h0, value, err);
+    regs_check(err && value == 0, $sformatf(
+               "%s: read of %03h %s gives %08h pslverr %0d, expected zero with pslverr",
+               side(is_a), addr, what, value, err));
+  endtask
+
+  task automatic expect_write_refused(input bit is_a, input logic [11:0] addr,
+                                      input logic [31:0] value, input logic [3:0] strb,
+                                      input string what);
+    logic [31:0] unused;
+    bit err;
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, addr, value, strb, 3'b000, unused, err);
+    regs_check(err, $sformatf("%s: write of %08h to %03h with pstrb %b %s was taken", side(is_a),
+                              value, addr, strb, what));
+  endtask
+
+  task automatic get_status(input bit is_a, output logic [31:0] status);
+    reg_read(is_a, REG_STATUS, status);
+  endtask
+
+  // poll STATUS until the masked bits match, and fail after a number of reads
+  task automatic await_status(input bit is_a, input logic [31:0] mask, input logic [31:0] want,
+                              input int reads, input string what, output logic [31:0] status);
+    for (int i = 0; i < reads; i++) begin
+      get_status(is_a, status);
+      if ((status & mask) == want) return;
+    end
+    regs_check(0, $sformatf("%s: STATUS %08h after %0d reads, waiting for %s", side(is_a), status,
+                            reads, what));
+  endtask
+
+  task automatic await_idle(input bit is_a, input string what);
+    logic [31:0] status;
+    await_status(is_a, STAT_DP_READY | STAT_CMD_BUSY | STAT_CFG_BUSY | STAT_TX_KEY_BUSY |
+                 STAT_RX_KEY_BUSY, STAT_DP_READY, 200, what, status);
+  endtask
+
+  // The ready bits follow the busy bits by a frame or two, because the hash key is made after the
+  // key expansion, so a load is complete only once its slot reads ready.
+  task automatic await_slots(input bit is_a, input logic [3:0] ready, input string what);
+    logic [31:0] status;
+    await_status(is_a, STAT_DP_READY | STAT_CMD_BUSY | STAT_TX_KEY_BUSY | STAT_RX_KEY_BUSY |
+                 STAT_SLOT_READY, STAT_DP_READY | (32'(ready) << STAT_TX_SLOT_READY_SHIFT), 400,
+                 what, status);
+  endtask
+
+  task automatic command(input bit is_a, input logic [31:0] value, input string what);
+    reg_write(is_a, REG_CMD, value);
+    await_idle(is_a, what);
+  endtask
+
+  task automatic stage_key(input bit is_a, input longint unsigned load_value);
+    for (int k = 0; k < 8; k++) reg_write(is_a, REG_KEY0 + 4 * k, $urandom());
+    reg_write(is_a, REG_LOAD_CTR_LO, load_value[31:0]);
+    reg_write(is_a, REG_LOAD_CTR_HI, load_value[63:32]);
+  endtask
+
+  task automatic expect_staging(input bit is_a, input logic [7:0] staged,
+                                input longint unsigned load_value, input string what);
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+    get_status(is_a, status);
+    reg_read(is_a, REG_LOAD_CTR_LO, low);
+    reg_read(is_a, REG_LOAD_CTR_HI, high);
+    regs_check(status[31:24] == staged && {high, low} == load_value, $sformatf(
+               "%s: KEY_STAGED %02h and LOAD_CTR %016h %s, expected %02h and %016h", side(is_a),
+               status[31:24], {high, low}, what, staged, load_value));
+  endtask
+
+  // every word of the snapshot bank
+  task automatic expect_bank(input bit is_a, input longint unsigned tx_ctr[2],
+                             input longint unsigned rx_floor[2], input string what);
+    logic [31:0] value;
+    logic [31:0] want;
+    for (logic [11:0] a = REG_CNT_FIRST; a <= REG_BANK_LAST; a += 4) begin
+      if (reg_kind(a) != REG_BANK) continue;
+      want = 0;
+      if (a >= REG_TX_CTR0_LO) begin
+        int index = (a - REG_TX_CTR0_LO) / 8;
+        longint unsigned full = index < 2 ? tx_ctr[index] : rx_floor[index-2];
+        want = a[2] ? full[63:32] : full[31:0];
+      end
+      reg_read(is_a, a, value);
+      regs_check(value == want, $sformatf("%s: bank word %03h reads %08h %s, expected %08h",
+                                          side(is_a), a, value, what, want));
+    end
+  endtask
+
+  function automatic longint unsigned random_value();
+    return {32'($urandom()), 32'($urandom())};
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // clk stopped and stepped
+
+  // We stop clk to hold a handshake to the datapath open for as long as a check needs, because
+  // otherwise the window is a few pclk cycles and the access under test would race the acknowledge.
+  bit clk_stopped = 0;
+
+  task automatic stop_clk();
+    @(negedge tb_otne.clk);
+    force tb_otne.clk = 1'b0;
+    clk_stopped = 1;
+  endtask
+
+  task automatic start_clk();
+    release tb_otne.clk;
+    clk_stopped = 0;
+  endtask
+
+  // run clk for a few cycles, then let the synchronizers settle on the stopped datapath
+  task automatic step_clk(input int cycles);
+    release tb_otne.clk;
+    repeat (cycles) @(negedge tb_otne.clk);
+    force tb_otne.clk = 1'b0;
+    repeat (4) @(posedge tb_otne.pclk);
+  endtask
+
+  task automatic step_until(input bit is_a, input logic [31:0] mask, input logic [31:0] want,
+                            input string what, output logic [31:0] status);
+    for (int i = 0; i < 400; i++) begin
+      step_clk(1);
+      get_status(is_a, status);
+      if ((status & mask) == want) begin
+        $display("%s: STATUS %08h after %0d clk cycles run one at a time, %s", side(is_a), status,
+                 i + 1, what);
+        return;
+      end
+    end
+    regs_check(0, $sformatf("%s: STATUS never showed %s while clk was stepped (last %08h)",
+                            side(is_a), what, status));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // resets with transfers on exact edges
+
+  // A reset of one instance is released 1 ns after pclk edge 0, and the transfers of the list run
+  // back to back from the one that completes on edge first_edge.
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+  } probe_t;
+
+  task automatic release_with_probes(input bit is_a, input bit management, input int first_edge,
+                                     input probe_t probes[$], output logic [31:0] rdata[$],
+                                     output bit err[$]);
+    rdata = {};
+    err = {};
+    @(posedge tb_otne.pclk);
+    fork
+      begin
+        @(posedge tb_otne.pclk);
+        #1000;
+        if (management && is_a) tb_otne.a_management_reset = 1'b0;
+        if (management && !is_a) tb_otne.b_management_reset = 1'b0;
+        if (!management && is_a) tb_otne.a_datapath_reset = 1'b0;
+        if (!management && !is_a) tb_otne.b_datapath_reset = 1'b0;
+      end
+      begin
+        logic [31:0] value;
+        bit refused;
+        repeat (first_edge - 1) @(posedge tb_otne.pclk);
+        foreach (probes[i]) begin
+          apb_raw(is_a, probes[i].write, probes[i].addr, probes[i].wdata,
+                  probes[i].write ? 4'hF : 4'h0, 3'b000, value, refused);
+          rdata.push_back(value);
+          err.push_back(refused);
+        end
+      end
+    join
+  endtask
+
+  task automatic assert_reset(input bit is_a, input bit management);
+    @(posedge tb_otne.pclk);
+    if (management && is_a) tb_otne.a_management_reset = 1'b1;
+    if (management && !is_a) tb_otne.b_management_reset = 1'b1;
+    if (!management && is_a) tb_otne.a_datapath_reset = 1'b1;
+    if (!management && !is_a) tb_otne.b_datapath_reset = 1'b1;
+    repeat (6) @(posedge tb_otne.pclk);
+  endtask
+
+  function automatic probe_t probe(input bit write, input logic [11:0] addr,
+                                   input logic [31:0] wdata);
+    probe_t p;
+    p.write = write;
+    p.addr  = addr;
+    p.wdata = wdata;
+    return p;
+  endfunction
+
+  function automatic void expect_probe(input string reset_name, input int edge_number,
+                                       input probe_t p, input logic [31:0] value, input bit err,
+                                       input bit want_err, input logic [31:0] mask,
+                                       input logic [31:0] want);
+    regs_check(err == want_err && (value & mask) == want, $sformatf(
+               "%s of %03h completing on pclk edge %0d after the %s release: prdata %08h pslverr %0d, expected %08h under mask %08h and pslverr %0d",
+               p.write ? "write" : "read", p.addr, edge_number, reset_name, value, err, want, mask,
+               want_err));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // the checks
+
+  // every register at its value after reset, with the receiver idle
+  task automatic check_reset_values(input bit is_a, input string what);
+    expect_read(is_a, REG_ID, RESET_ID, what);
+    expect_read(is_a, REG_VERSION, RESET_VERSION, what);
+    foreach (RW_REGS[i]) expect_read(is_a, RW_REGS[i], rw_reset(RW_REGS[i]), what);
+    expect_read(is_a, REG_STATUS, STAT_IDLE, what);
+    expect_read(is_a, REG_LANE_LOCK, 32'h0, what);
+    expect_read(is_a, REG_ALARM, ALM_IDLE, what);
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b0, $sformatf(
+               "%s: irq high %s", side(is_a), what));
+    expect_read_refused(is_a, REG_CMD, what);
+    expect_read_refused(is_a, REG_INJECT, what);
+    for (int k = 0; k < 8; k++) expect_read_refused(is_a, REG_KEY0 + 4 * k, what);
+    expect_bank(is_a, '{0, 0}, '{0, 0}, what);
+  endtask
+
+  // Both instances leave reset together, rst_n first. Transfers complete while presetn is asserted,
+  // then on A on edges 1, 3, 5 and 7 after the release of presetn and on B on edges 2, 4 and 6.
+  task automatic power_on();
+    logic [31:0] value_a;
+    logic [31:0] value_b;
+    bit err_a;
+    bit err_b;
+    probe_t probes_a[$];
+    probe_t probes_b[$];
+    logic [31:0] rdata_a[$];
+    logic [31:0] rdata_b[$];
+    bit refused_a[$];
+    bit refused_b[$];
+
+    repeat (4) @(posedge tb_otne.pclk);
+    fork
+      reg_access(1, 1, REG_CTRL, 32'h17F, value_a, err_a);
+      reg_access(0, 0, REG_ID, 32'h0, value_b, err_b);
+    join
+    regs_check(err_a && err_b && value_b == 0, $sformatf(
+               "transfers during presetn: write pslverr %0d, read %08h pslverr %0d", err_a,
+               value_b, err_b));
+    repeat (4) @(posedge tb_otne.pclk);
+    @(posedge tb_otne.clk);
+    tb_otne.rst_n <= 1'b1;
+    repeat (2) @(posedge tb_otne.pclk);
+
+    // the common presetn is released like the per-instance ones
+    tb_otne.a_management_reset = 1'b1;
+    tb_otne.b_management_reset = 1'b1;
+    @(posedge tb_otne.pclk);
+    tb_otne.presetn = 1'b1;
+    probes_a = {
+        probe(0, REG_ID, 0),
+        probe(0, REG_STATUS, 0),
+        probe(0, REG_CNT_FIRST, 0),
+        probe(0, REG_CTRL, 0)
+    };
+    probes_b = {probe(0, REG_ID, 0), probe(1, REG_CMD, COMMAND_SNAPSHOT), probe(0, REG_CNT_LAST, 0)};
+    fork
+      release_with_probes(1, 1, 1, probes_a, rdata_a, refused_a);
+      release_with_probes(0, 1, 2, probes_b, rdata_b, refused_b);
+    join
+    expect_probe("power-on", 1, probes_a[0], rdata_a[0], refused_a[0], 1, '1, 0);
+    expect_probe("power-on", 3, probes_a[1], rdata_a[1], refused_a[1], 0, ~(STAT_CFG_BUSY | (
+                 test == "regs" ? STAT_CMD_BUSY : 32'h0)), 0);
+    expect_probe("power-on", 5, probes_a[2], rdata_a[2], refused_a[2], 0, '1, 0);
+    expect_probe("power-on", 7, probes_a[3], rdata_a[3], refused_a[3], 0, '1, RESET_CTRL);
+    expect_probe("power-on", 2, probes_b[0], rdata_b[0], refused_b[0], 1, '1, 0);
+    expect_probe("power-on", 4, probes_b[1], rdata_b[1], refused_b[1], 1, 0, 0);
+    expect_probe("power-on", 6, probes_b[2], rdata_b[2], refused_b[2], 0, '1, 0);
+
+    fork
+      await_idle(1, "the end of the power-on handoff");
+      await_idle(0, "the end of the power-on handoff");
+    join
+    fork
+      check_reset_values(1, "after power-on");
+      check_reset_values(0, "after power-on");
+    join
+  endtask
+
+  // every word address of the 12-bit space, read, and written where nothing is mapped
+  task automatic address_scan(input bit is_a);
+    logic [31:0] value;
+    bit err;
+    int kind;
+    int unmapped = 0;
+    for (int a = 0; a < 4096; a += 4) begin
+      kind = reg_kind(a);
+      @(posedge tb_otne.pclk);
+      apb_raw(is_a, 0, a, 32'h0, 4'h0, 3'b000, value, err);
+      if (kind == REG_NONE || kind == REG_WO)
+        regs_check(err && value == 0, $sformatf(
+                   "%s: read of %s address %03h gives %08h pslverr %0d", side(is_a),
+                   kind == REG_NONE ? "unmapped" : "write-only", a, value, err));
+      else regs_check(!err, $sformatf("%s: read of %03h refused", side(is_a), a));
+    end
+    for (int a = 0; a < 4096; a += 4) begin
+      if (reg_kind(a) != REG_NONE) continue;
+      unmapped++;
+      @(posedge tb_otne.pclk);
+      apb_raw(is_a, 1, a, 32'hFFFF_FFFF, 4'hF, 3'b000, value, err);
+      regs_check(err, $sformatf("%s: write to unmapped address %03h taken", side(is_a), a));
+    end
+    $display("%s: %0d unmapped word addresses refused on read and write", side(is_a), unmapped);
+
+    // nothing moved
+    foreach (RW_REGS[i])
+    expect_read(is_a, RW_REGS[i], rw_reset(RW_REGS[i]), "after writes to every unmapped address");
+    expect_read(is_a, REG_STATUS, STAT_IDLE, "after writes to every unmapped address");
+    expect_read(is_a, REG_ALARM, ALM_IDLE, "after writes to every unmapped address");
+  endtask
+
+  // RW registers keep what is written, reserved bits read zero, partial strobes change nothing
+  task automatic read_write(input bit is_a);
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] unused;
+    logic [31:0] patterns[4];
+    bit err;
+    foreach (RW_REGS[i]) begin
+      logic [11:0] a = RW_REGS[i];
+      patterns = '{32'hFFFF_FFFF, 32'h0, $urandom(), 32'h0};
+      patterns[3] = ~patterns[2];
+      foreach (patterns[p]) begin
+        await_idle(is_a, "the previous handoff");
+        @(posedge tb_otne.pclk);
+        apb_raw(is_a, 1, a, patterns[p], 4'hF, 3'b000, unused, err);
+        apb_raw(is_a, 0, REG_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+        regs_check(status[21] == is_config(a), $sformatf(
+                   "%s: STATUS %08h right after a write to %03h, CFG_BUSY should be %0d",
+                   side(is_a), status, a, is_config(a)));
+        expect_read(is_a, a, patterns[p] & rw_mask(a), $sformatf("after writing %08h", patterns[p]
+                    ));
+      end
+
+      // partial strobes
+      reg_write(is_a, a, patterns[2]);
+      for (int strb = 0; strb < 15; strb++)
+      expect_write_refused(is_a, a, patterns[3], strb, "(partial strobe)");
+      expect_read(is_a, a, patterns[2] & rw_mask(a), "after writes with partial strobes");
+
+      // pprot is ignored
+      @(posedge tb_otne.pclk);
+      apb_raw(is_a, 1, a, patterns[3], 4'hF, 3'($urandom_range(1, 7)), unused, err);
+      regs_check(!err, $sformatf("%s: write to %03h with pprot set refused", side(is_a), a));
+      @(posedge tb_otne.pclk);
+      apb_raw(is_a, 0, a, 32'h0, 4'h0, 3'($urandom_range(1, 7)), value, err);
+      regs_check(!err && value == (patterns[3] & rw_mask(a)), $sformatf(
+                 "%s: read of %03h with pprot set gives %08h pslverr %0d", side(is_a), a, value,
+                 err));
+      reg_write(is_a, a, rw_reset(a));
+    end
+    await_idle(is_a, "the last handoff");
+
+    // read-only registers keep their value and refuse writes
+    foreach (RW_REGS[i]) expect_read(is_a, RW_REGS[i], rw_reset(RW_REGS[i]), "after the RW pass");
+    for (int a = 0; a < 12'h200; a += 4) begin
+      int kind = reg_kind(a);
+      if (kind != REG_RO && kind != REG_BANK) continue;
+      expect_write_refused(is_a, a, 32'hFFFF_FFFF, 4'hF, "(read-only)");
+      expect_write_refused(is_a, a, 32'h0, 4'hF, "(read-only)");
+    end
+    expect_read(is_a, REG_ID, RESET_ID, "after writes");
+    expect_read(is_a, REG_VERSION, RESET_VERSION, "after writes");
+    expect_read(is_a, REG_STATUS, STAT_IDLE, "after writes");
+    expect_read(is_a, REG_LANE_LOCK, 32'h0, "after writes");
+    expect_bank(is_a, '{0, 0}, '{0, 0}, "after writes");
+  endtask
+
+  // staging, refused commands, and the command handshake held open
+  task automatic staging_and_commands(input bit is_a);
+    logic [31:0] status;
+    logic [31:0] unused;
+    longint unsigned load_value = random_value();
+    logic [31:0] refused_commands[11] = '{
+        32'h0, 32'h3, 32'h5, 32'h6, 32'h9, 32'hA, 32'hC, 32'hF, 32'h300, 32'hFFFF_FFF0, 32'hFFFF_FFFF
+    };
+    logic [31:0] refused_injections[3] = '{32'h0, 32'h800, 32'hFFFF_F800};
+    bit err;
+
+    // KEY_STAGED bit by bit, the partial strobe first; keys never read back
+    expect_write_refused(is_a, REG_KEY0 + 4 * 5, 32'hFFFF_FFFF, 4'b0111, "(partial strobe)");
+    expect_staging(is_a, 8'h00, 0, "after a partial key write");
+    for (int k = 0; k < 8; k++) begin
+      reg_write(is_a, REG_KEY0 + 4 * k, $urandom());
+      get_status(is_a, status);
+      regs_check(status[31:24] == 8'((1 << (k + 1)) - 1), $sformatf(
+                 "%s: KEY_STAGED %02h after writing KEY0 to KEY%0d", side(is_a), status[31:24], k));
+      expect_read_refused(is_a, REG_KEY0 + 4 * k, "after the key was written");
+    end
+
+    // zeroize clears staging and LOAD_CTR at once
+    reg_write(is_a, REG_LOAD_CTR_LO, load_value[31:0]);
+    reg_write(is_a, REG_LOAD_CTR_HI, load_value[63:32]);
+    expect_staging(is_a, 8'hFF, load_value, "before zeroize");
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, REG_CMD, COMMAND_ZEROIZE, 4'hF, 3'b000, unused, err);
+    apb_raw(is_a, 0, REG_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+    regs_check(status[31:24] == 0, $sformatf("%s: KEY_STAGED %02h right after zeroize", side(is_a),
+                                             status[31:24]));
+    expect_staging(is_a, 8'h00, 0, "after zeroize");
+    await_idle(is_a, "zeroize");
+
+    // refused commands and injections change nothing
+    stage_key(is_a, load_value);
+    foreach (refused_commands[i]) begin
+      expect_write_refused(is_a, REG_CMD, refused_commands[i], 4'hF, "(not one command)");
+      get_status(is_a, status);
+      regs_check((status & (STAT_CMD_BUSY | STAT_KEY_STAGED)) == STAT_KEY_STAGED, $sformatf(
+                 "%s: STATUS %08h after the refused command %08h", side(is_a), status,
+                 refused_commands[i]));
+    end
+    expect_write_refused(is_a, REG_CMD, COMMAND_ZEROIZE, 4'b1110, "(partial strobe)");
+    foreach (refused_injections[i]) begin
+      expect_write_refused(is_a, REG_INJECT, refused_injections[i], 4'hF, "(no injection bit)");
+      get_status(is_a, status);
+      regs_check(!status[20], $sformatf("%s: CMD_BUSY set after the refused injection %08h",
+                                        side(is_a), refused_injections[i]));
+    end
+    expect_staging(is_a, 8'hFF, load_value, "after the refused commands");
+
+    // reserved bits are ignored: a snapshot with them all set
+    command(is_a, 32'hFFFF_FC01, "a snapshot with reserved bits set");
+    command(is_a, 32'h0000_0301, "a snapshot with the key fields set");
+    expect_staging(is_a, 8'hFF, load_value, "after two snapshots");
+
+    // with clk stopped the command stays in flight
+    stop_clk();
+    reg_write(is_a, REG_CMD, COMMAND_SNAPSHOT);
+    get_status(is_a, status);
+    regs_check(status[20], $sformatf("%s: STATUS %08h with a snapshot in flight, CMD_BUSY clear",
+                                     side(is_a), status));
+    expect_write_refused(is_a, REG_CMD, COMMAND_ZEROIZE, 4'hF, "(CMD_BUSY)");
+    expect_write_refused(is_a, REG_CMD, COMMAND_SNAPSHOT, 4'hF, "(CMD_BUSY)");
+    expect_write_refused(is_a, REG_INJECT, INJ_STX_SINGLE, 4'hF, "(CMD_BUSY)");
+    expect_read_refused(is_a, REG_CNT_FIRST, "(CMD_BUSY)");
+    expect_read_refused(is_a, REG_PRBS_FIRST, "(CMD_BUSY)");
+    expect_read_refused(is_a, REG_BANK_LAST, "(CMD_BUSY)");
+    expect_read(is_a, REG_ID, RESET_ID, "with a command in flight");
+    get_status(is_a, status);
+    regs_check(status[20], $sformatf("%s: STATUS %08h, CMD_BUSY cleared with clk stopped",
+                                     side(is_a), status));
+    start_clk();
+    await_idle(is_a, "the held snapshot");
+    expect_staging(is_a, 8'hFF, load_value, "after the commands refused as busy");
+    expect_bank(is_a, '{0, 0}, '{0, 0}, "after the held snapshot");
+  endtask
+
+  // key loads: the active slot, the busy directions, and the bank's counters and floors
+  longint unsigned tx_loaded[2];
+  longint unsigned rx_loaded[2];
+
+  task automatic key_loads(input bit is_a);
+    logic [31:0] status;
+    logic [31:0] unused;
+    bit err;
+    int active;
+    int other;
+    longint unsigned value;
+
+    get_status(is_a, status);
+    regs_check((status & ~STAT_KEY_STAGED) == STAT_IDLE, $sformatf(
+               "%s: STATUS %08h before the key loads", side(is_a), status));
+    active = status[10];
+    other = 1 - active;
+    tx_loaded = '{0, 0};
+    rx_loaded = '{0, 0};
+
+    // the empty active slot can be loaded, and the load clears staging and LOAD_CTR at once
+    tx_loaded[active] = random_value();
+    stage_key(is_a, tx_loaded[active]);
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, REG_CMD, COMMAND_KEY_LOAD | (active << COMMAND_KEY_SLOT), 4'hF, 3'b000,
+            unused, err);
+    regs_check(!err, $sformatf("%s: transmit key load into the empty active slot %0d refused",
+                               side(is_a), active));
+    apb_raw(is_a, 0, REG_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+    regs_check(status[31:24] == 0, $sformatf("%s: KEY_STAGED %02h right after a key load",
+                                             side(is_a), status[31:24]));
+    expect_staging(is_a, 8'h00, 0, "after a key load");
+    await_slots(is_a, 4'(1 << active), "the load of the active slot");
+
+    // the ready active slot is refused
+    value = random_value();
+    stage_key(is_a, value);
+    expect_write_refused(is_a, REG_CMD, COMMAND_KEY_LOAD | (active << COMMAND_KEY_SLOT), 4'hF,
+                         "(the ready active slot)");
+    expect_staging(is_a, 8'hFF, value, "after a refused key load");
+
+    // A load of the other slot with clk stopped, stepped until the command is done while the
+    // key expansion still runs. Then another transmit load is refused and a receive load is taken.
+    tx_loaded[other] = random_value();
+    stage_key(is_a, tx_loaded[other]);
+    stop_clk();
+    reg_write(is_a, REG_CMD, COMMAND_KEY_LOAD | (other << COMMAND_KEY_SLOT));
+    step_until(is_a, STAT_CMD_BUSY | STAT_TX_KEY_BUSY, STAT_TX_KEY_BUSY,
+               "TX_KEY_BUSY with CMD_BUSY clear", status);
+    if ((status & (STAT_CMD_BUSY | STAT_TX_KEY_BUSY)) == STAT_TX_KEY_BUSY) begin
+      value = random_value();
+      stage_key(is_a, value);
+      expect_write_refused(is_a, REG_CMD, COMMAND_KEY_LOAD | (other << COMMAND_KEY_SLOT), 4'hF,
+                           "(TX_KEY_BUSY)");
+      expect_staging(is_a, 8'hFF, value, "after a load refused as TX_KEY_BUSY");
+      rx_loaded[0] = value;
+      reg_write(is_a, REG_CMD, COMMAND_KEY_LOAD | (1 << COMMAND_KEY_DIR));
+      step_until(is_a, STAT_CMD_BUSY | STAT_RX_KEY_BUSY, STAT_RX_KEY_BUSY,
+                 "RX_KEY_BUSY with CMD_BUSY clear", status);
+      if ((status & (STAT_CMD_BUSY | STAT_RX_KEY_BUSY)) == STAT_RX_KEY_BUSY) begin
+        value = random_value();
+        stage_key(is_a, value);
+        expect_write_refused(is_a, REG_CMD, COMMAND_KEY_LOAD | (1 << COMMAND_KEY_DIR) |
+                             (1 << COMMAND_KEY_SLOT), 4'hF, "(RX_KEY_BUSY)");
+        expect_staging(is_a, 8'hFF, value, "after a load refused as RX_KEY_BUSY");
+      end
+    end
+    start_clk();
+    await_slots(is_a, 4'b0111, "the key loads");
+
+    // a ready receive slot is loaded again
+    rx_loaded[0] = random_value();
+    stage_key(is_a, rx_loaded[0]);
+    command(is_a, COMMAND_KEY_LOAD | (1 << COMMAND_KEY_DIR), "a second load of receive slot 0");
+    await_slots(is_a, 4'b0111, "a second load of receive slot 0");
+
+    // the loaded values reach the bank
+    command(is_a, COMMAND_SNAPSHOT, "a snapshot after the key loads");
+    expect_bank(is_a, tx_loaded, rx_loaded, "after the key loads");
+  endtask
+
+  // Management resets of A alone. Keys, counters and the bank are kept, the registers return to
+  // their reset values, and each reset has a few transfers on exact edges after its release.
+  task automatic management_resets();
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] rdata[$];
+    bit refused[$];
+    probe_t probes[$];
+    bit err;
+    logic [31:0] slots_before;
+
+    get_status(1, slots_before);
+    slots_before &= STAT_SLOT_READY;
+    reg_write(1, REG_TX_AID, 32'h1234_5678);
+    reg_write(1, REG_LOF_THR, 32'h0003_0004);
+    reg_write(1, REG_IRQ_EN, ALM_OOF);
+    stage_key(1, 64'h0123_4567_89AB_CDEF);
+    await_idle(1, "the configuration before the management reset");
+    regs_check(tb_otne.a_irq === 1'b1, "A: irq low with OOF enabled");
+
+    // 1: a zeroize while presetn is asserted, then edges 1, 3 and 5
+    assert_reset(1, 1);
+    regs_check(tb_otne.a_irq === 1'b0, "A: irq high during the management reset");
+    reg_access(1, 1, REG_CMD, COMMAND_ZEROIZE, value, err);
+    regs_check(err, "A: zeroize during the management reset answered without pslverr");
+    probes = {probe(0, REG_ID, 0), probe(0, REG_LOF_THR, 0), probe(0, REG_TX_CTR0_LO, 0)};
+    release_with_probes(1, 1, 1, probes, rdata, refused);
+    expect_probe("management reset", 1, probes[0], rdata[0], refused[0], 1, '1, 0);
+    expect_probe("management reset", 3, probes[1], rdata[1], refused[1], 0, '1, RESET_THR);
+    expect_probe("management reset", 5, probes[2], rdata[2], refused[2], 0, '1,
+                 tx_loaded[0][31:0]);
+    await_idle(1, "the end of the management reset");
+    check_management_reset(slots_before);
+
+    // 2: edges 2, 4 and 6
+    reg_write(1, REG_TX_AID, 32'h1234_5678);
+    await_idle(1, "a configuration write");
+    assert_reset(1, 1);
+    probes = {
+        probe(1, REG_TX_AID, 32'h5555_AAAA),
+        probe(1, REG_CMD, COMMAND_ZEROIZE),
+        probe(0, REG_STATUS, 0)
+    };
+    release_with_probes(1, 1, 2, probes, rdata, refused);
+    expect_probe("management reset", 2, probes[0], rdata[0], refused[0], 1, 0, 0);
+    expect_probe("management reset", 4, probes[1], rdata[1], refused[1], 1, 0, 0);
+    expect_probe("management reset", 6, probes[2], rdata[2], refused[2], 0, '1,
+                 STAT_IDLE | slots_before);
+    check_management_reset(slots_before);
+
+    // 3: edges 3, 5 and 7
+    assert_reset(1, 1);
+    probes = {probe(0, REG_STATUS, 0), probe(0, REG_STATUS, 0), probe(0, REG_CNT_FIRST, 0)};
+    release_with_probes(1, 1, 3, probes, rdata, refused);
+    expect_probe("management reset", 3, probes[0], rdata[0], refused[0], 0,
+                 ~(STAT_CMD_BUSY | STAT_CFG_BUSY), 0);
+    expect_probe("management reset", 5, probes[1], rdata[1], refused[1], 0, '1,
+                 STAT_IDLE | slots_before);
+    expect_probe("management reset", 7, probes[2], rdata[2], refused[2], 0, '1, 0);
+
+    // 4: edges 3 and 5, the counter bank and a command
+    assert_reset(1, 1);
+    probes = {probe(0, REG_CNT_FIRST, 0), probe(1, REG_CMD, COMMAND_SNAPSHOT)};
+    release_with_probes(1, 1, 3, probes, rdata, refused);
+    expect_probe("management reset", 3, probes[0], rdata[0], refused[0], 1, '1, 0);
+    expect_probe("management reset", 5, probes[1], rdata[1], refused[1], 0, 0, 0);
+    await_idle(1, "the snapshot after the management reset");
+    expect_read(1, REG_RX_FLOOR0_LO, rx_loaded[0][31:0], "after the management reset");
+
+    // 5: edges 4, 6 and 8
+    assert_reset(1, 1);
+    probes = {probe(0, REG_ALARM, 0), probe(1, REG_CMD, COMMAND_SNAPSHOT), probe(0, REG_ALARM, 0)};
+    release_with_probes(1, 1, 4, probes, rdata, refused);
+    expect_probe("management reset", 4, probes[0], rdata[0], refused[0], 0, '1, 0);
+    expect_probe("management reset", 6, probes[1], rdata[1], refused[1], 0, 0, 0);
+    expect_probe("management reset", 8, probes[2], rdata[2], refused[2], 0, '1, ALM_IDLE);
+    await_idle(1, "the snapshot after the management reset");
+
+    // 6: edges 4 and 6
+    assert_reset(1, 1);
+    probes = {probe(0, REG_TX_CTR0_LO, 0), probe(0, REG_TX_CTR0_LO, 0)};
+    release_with_probes(1, 1, 4, probes, rdata, refused);
+    expect_probe("management reset", 4, probes[0], rdata[0], refused[0], 1, '1, 0);
+    expect_probe("management reset", 6, probes[1], rdata[1], refused[1], 0, '1,
+                 tx_loaded[0][31:0]);
+    await_idle(1, "the end of the management resets");
+    check_management_reset(slots_before);
+
+    // a zeroize held in flight across a management reset is carried out whole or not at all
+    stop_clk();
+    reg_write(1, REG_CMD, COMMAND_ZEROIZE);
+    @(posedge tb_otne.pclk);
+    tb_otne.a_management_reset = 1'b1;
+    repeat (2) @(posedge tb_otne.pclk);
+    start_clk();
+    repeat (6) @(posedge tb_otne.pclk);
+    tb_otne.a_management_reset = 1'b0;
+    await_idle(1, "the management reset over a zeroize");
+    get_status(1, status);
+    regs_check((status & STAT_SLOT_READY) == 0 || (status & STAT_SLOT_READY) == slots_before,
+               $sformatf("A: STATUS %08h after a management reset over a zeroize, slots were %08h",
+                         status, slots_before));
+    $display("A: a zeroize in flight across a management reset was %s",
+             (status & STAT_SLOT_READY) == 0 ? "carried out" : "dropped");
+
+    // Zeroize empties every slot, and the empty active slot takes a load again. The other slot
+    // is loaded as soon as the busy bits clear, which can be before the first slot reads ready,
+    // and both must end up ready.
+    command(1, COMMAND_ZEROIZE, "zeroize with the slots loaded");
+    await_slots(1, 4'b0000, "zeroize");
+    stage_key(1, random_value());
+    command(1, COMMAND_KEY_LOAD | (status[10] << COMMAND_KEY_SLOT),
+            "a load of the active slot after zeroize");
+    get_status(1, value);
+    $display("A: STATUS %08h when the busy bits of the first load cleared", value);
+    stage_key(1, random_value());
+    command(1, COMMAND_KEY_LOAD | ((1 - status[10]) << COMMAND_KEY_SLOT),
+            "a load of the other slot while the first one's hash key is made");
+    await_slots(1, 4'b0011, "two transmit loads in a row");
+  endtask
+
+  task automatic check_management_reset(input logic [31:0] slots_before);
+    check_reset_values_kept_bank(1, "after a management reset", slots_before);
+  endtask
+
+  // the register reset values with the datapath left as it was
+  task automatic check_reset_values_kept_bank(input bit is_a, input string what,
+                                              input logic [31:0] slots);
+    logic [31:0] status;
+    expect_read(is_a, REG_ID, RESET_ID, what);
+    expect_read(is_a, REG_VERSION, RESET_VERSION, what);
+    foreach (RW_REGS[i]) expect_read(is_a, RW_REGS[i], rw_reset(RW_REGS[i]), what);
+    get_status(is_a, status);
+    regs_check(status == (STAT_IDLE | slots), $sformatf(
+               "%s: STATUS %08h %s, expected %08h (no handoff, slots kept, staging cleared)",
+               side(is_a), status, what, STAT_IDLE | slots));
+    expect_read(is_a, REG_ALARM, ALM_IDLE, what);
+    expect_bank(is_a, tx_loaded, rx_loaded, what);
+  endtask
+
+  // Sticky alarms, their clear and the interrupt on the transmit delay buffer's error counts,
+  // with A's client running and nothing arriving at A's line input
+  task automatic alarms_and_irq();
+    logic [31:0] alarm;
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] unused;
+    bit err;
+
+    tb_otne.u_gen_a.start($urandom());
+    reg_write(1, REG_ALARM, 32'hFFFF_FFFF);
+    reg_read(1, REG_ALARM, alarm);
+    regs_check((alarm & ALM_IDLE) == ALM_IDLE && (alarm & (ALM_STX_SINGLE | ALM_STX_DOUBLE)) == 0,
+               $sformatf("A: ALARM %08h after clearing every bit", alarm));
+    command(1, COMMAND_SNAPSHOT_CLEAR, "a clearing snapshot before the injections");
+
+    // single error with the reserved bits of INJECT set
+    reg_write(1, REG_INJECT, INJ_STX_SINGLE | 32'hFFFF_F800);
+    await_idle(1, "the single error injection");
+    for (int i = 0; i < 200 && !alarm[24]; i++) reg_read(1, REG_ALARM, alarm);
+    regs_check(alarm[24] && !alarm[25], $sformatf("A: ALARM %08h after a single error injection",
+                                                  alarm));
+    reg_write(1, REG_INJECT, INJ_STX_DOUBLE);
+    await_idle(1, "the double error injection");
+    for (int i = 0; i < 200 && !alarm[25]; i++) reg_read(1, REG_ALARM, alarm);
+    regs_check(alarm[24] && alarm[25], $sformatf("A: ALARM %08h after a double error injection",
+                                                 alarm));
+
+    // one count each, then zero after the clearing snapshot
+    command(1, COMMAND_SNAPSHOT_CLEAR, "a clearing snapshot after the injections");
+    expect_read(1, REG_CNT_STX_ECC_CORR, 1, "after one single error");
+    expect_read(1, REG_CNT_STX_ECC_UNCORR, 1, "after one double error");
+    command(1, COMMAND_SNAPSHOT, "a snapshot after the clearing one");
+    expect_read(1, REG_CNT_STX_ECC_CORR, 0, "after the clearing snapshot");
+    expect_read(1, REG_CNT_STX_ECC_UNCORR, 0, "after the clearing snapshot");
+
+    // write one to clear, bit by bit; defects stay while they last
+    reg_read(1, REG_ALARM, alarm);
+    reg_write(1, REG_ALARM, 32'h0);
+    reg_read(1, REG_ALARM, value);
+    regs_check((value & alarm) == alarm, $sformatf("A: ALARM %08h after writing zero, was %08h",
+                                                   value, alarm));
+    expect_write_refused(1, REG_ALARM, 32'hFFFF_FFFF, 4'b0111, "(partial strobe)");
+    reg_read(1, REG_ALARM, value);
+    regs_check((value & alarm) == alarm, $sformatf(
+               "A: ALARM %08h after a partial-strobe clear, was %08h", value, alarm));
+    reg_write(1, REG_ALARM, ALM_STX_SINGLE | ALM_IDLE);
+    reg_read(1, REG_ALARM, value);
+    regs_check((value & (ALM_STX_SINGLE | ALM_STX_DOUBLE | ALM_IDLE)) == (ALM_STX_DOUBLE | ALM_IDLE) &&
+               (value & alarm) == (alarm & ~ALM_STX_SINGLE), $sformatf(
+               "A: ALARM %08h after clearing bit 24 and the defects, was %08h", value, alarm));
+
+    // the interrupt follows ALARM & IRQ_EN one pclk cycle later
+    check_irq_write(REG_IRQ_EN, ALM_STX_SINGLE, 0, "IRQ_EN on a cleared bit");
+    check_irq_write(REG_IRQ_EN, ALM_STX_DOUBLE, 1, "IRQ_EN on a set bit");
+    check_irq_write(REG_ALARM, ALM_STX_SINGLE, 1, "a clear of another bit");
+    check_irq_write(REG_ALARM, ALM_STX_DOUBLE, 0, "a clear of the enabled bit");
+    check_irq_write(REG_IRQ_EN, ALM_OOF, 1, "IRQ_EN on a lasting defect");
+    check_irq_write(REG_ALARM, ALM_OOF, 1, "a clear of a lasting defect");
+    check_irq_write(REG_IRQ_EN, 32'h0, 0, "IRQ_EN cleared");
+    reg_read(1, REG_ALARM, value);
+    regs_check((value & ALM_IDLE) == ALM_IDLE && (value & (ALM_STX_SINGLE | ALM_STX_DOUBLE)) == 0,
+               $sformatf(
+               "A: ALARM %08h at the end of the interrupt checks", value));
+
+    // one more single error left set for the datapath reset
+    reg_write(1, REG_INJECT, INJ_STX_SINGLE);
+    await_idle(1, "the last injection");
+    for (int i = 0; i < 200 && !value[24]; i++) reg_read(1, REG_ALARM, value);
+    regs_check(value[24], $sformatf("A: ALARM %08h after the last injection", value));
+    tb_otne.u_gen_a.running = 0;
+    repeat (2 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
+  endtask
+
+  // a write completing on edge e, then irq unchanged until edge e+1 and as wanted after it
+  task automatic check_irq_write(input logic [11:0] addr, input logic [31:0] value, input bit want,
+                                 input string what);
+    logic [31:0] unused;
+    bit err;
+    logic irq_before;
+    logic irq_first;
+    logic irq_second;
+    logic irq_later;
+    irq_before = tb_otne.a_irq;
+    @(posedge tb_otne.pclk);
+    apb_raw(1, 1, addr, value, 4'hF, 3'b000, unused, err);
+    regs_check(!err, $sformatf("A: write of %08h to %03h refused", value, addr));
+    @(negedge tb_otne.pclk);
+    irq_first = tb_otne.a_irq;
+    @(negedge tb_otne.pclk);
+    irq_second = tb_otne.a_irq;
+    repeat (2) @(negedge tb_otne.pclk);
+    irq_later = tb_otne.a_irq;
+    regs_check(irq_first === irq_before && irq_second === want && irq_later === want, $sformatf(
+               "A: irq %b before %s, then %b, %b and %b in the three pclk cycles from its edge, expected %b %b %b",
+               irq_before, what, irq_first, irq_second, irq_later, irq_before, want, want));
+  endtask
+
+  // Datapath resets of A alone. Configuration, staging, ALARM and IRQ_EN are kept, keys, counters
+  // and the bank are cleared, and the bank and commands wait for DP_READY.
+  task automatic datapath_resets();
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] alarm;
+    logic [31:0] rdata[$];
+    bit refused[$];
+    probe_t probes[$];
+    logic [31:0] ctrl = 32'h0000_0105;
+    longint unsigned staged = random_value();
+
+    reg_write(1, REG_CTRL, ctrl);
+    reg_write(1, REG_RX_AID, 32'h8765_4321);
+    reg_write(1, REG_MISMATCH_LIMIT, 32'h7);
+    for (int k = 0; k < 4; k++) reg_write(1, REG_KEY0 + 4 * k, $urandom());
+    reg_write(1, REG_LOAD_CTR_LO, staged[31:0]);
+    reg_write(1, REG_LOAD_CTR_HI, staged[63:32]);
+    reg_write(1, REG_IRQ_EN, ALM_STX_SINGLE);
+    await_idle(1, "the configuration before the datapath reset");
+    reg_read(1, REG_ALARM, alarm);
+    regs_check(tb_otne.a_irq === 1'b1, "A: irq low with a set alarm enabled");
+
+    // during the reset
+    assert_reset(1, 0);
+    get_status(1, status);
+    regs_check((status & (STAT_DATAPATH | STAT_DP_READY | STAT_CMD_BUSY | STAT_KEY_STAGED)) ==
+               32'h0F00_0000, $sformatf("A: STATUS %08h during the datapath reset", status));
+    expect_read(1, REG_LANE_LOCK, 32'h0, "during the datapath reset");
+    expect_read(1, REG_CTRL, ctrl, "during the datapath reset");
+    expect_read(1, REG_RX_AID, 32'h8765_4321, "during the datapath reset");
+    expect_read(1, REG_MISMATCH_LIMIT, 32'h7, "during the datapath reset");
+    expect_read(1, REG_IRQ_EN, ALM_STX_SINGLE, "during the datapath reset");
+    expect_staging(1, 8'h0F, staged, "during the datapath reset");
+    reg_read(1, REG_ALARM, value);
+    regs_check(value == alarm, $sformatf(
+               "A: ALARM %08h during the datapath reset, %08h before", value, alarm));
+    regs_check(tb_otne.a_irq === 1'b1, "A: irq low during the datapath reset");
+    expect_read_refused(1, REG_CNT_FIRST, "(DP_READY clear)");
+    expect_read_refused(1, REG_TX_CTR0_LO, "(DP_READY clear)");
+    expect_write_refused(1, REG_CMD, COMMAND_SNAPSHOT, 4'hF, "(DP_READY clear)");
+    expect_write_refused(1, REG_INJECT, INJ_STX_SINGLE, 4'hF, "(DP_READY clear)");
+    reg_write(1, REG_ALARM, 32'hFFFF_FFFF);
+    expect_read(1, REG_ALARM, 32'h0, "cleared during the datapath reset");
+    regs_check(tb_otne.a_irq === 1'b0, "A: irq high after ALARM was cleared");
+
+    // 1: edges 1, 3, 5 and 7
+    probes = {
+        probe(0, REG_STATUS, 0),
+        probe(0, REG_CTRL, 0),
+        probe(0, REG_CNT_STX_ECC_CORR, 0),
+        probe(0, REG_STATUS, 0)
+    };
+    release_with_probes(1, 0, 1, probes, rdata, refused);
+    expect_probe("datapath reset", 1, probes[0], rdata[0], refused[0], 0, STAT_DATAPATH |
+                 STAT_DP_READY | STAT_CFG_BUSY | STAT_KEY_STAGED, STAT_CFG_BUSY | 32'h0F00_0000);
+    expect_probe("datapath reset", 3, probes[1], rdata[1], refused[1], 0, '1, ctrl);
+    expect_probe("datapath reset", 5, probes[2], rdata[2], refused[2], 0, '1, 0);
+    expect_probe("datapath reset", 7, probes[3], rdata[3], refused[3], 0, STAT_DP_READY |
+                 STAT_CFG_BUSY | STAT_CMD_BUSY | STAT_SLOT_READY, STAT_DP_READY | STAT_CFG_BUSY);
+    await_idle(1, "the handoff after the datapath reset");
+    expect_read(1, REG_CTRL, ctrl, "after the datapath reset");
+    expect_staging(1, 8'h0F, staged, "after the datapath reset");
+    reg_read(1, REG_ALARM, value);
+    regs_check(value == ALM_IDLE, $sformatf(
+               "A: ALARM %08h after the datapath reset, the idle defects only", value));
+
+    // 2: over a key load held in flight, which is aborted and has already cleared the staging,
+    // then edges 2, 4 and 6
+    stage_key(1, staged);
+    stop_clk();
+    reg_write(1, REG_CMD, COMMAND_KEY_LOAD);
+    get_status(1, status);
+    regs_check((status & (STAT_CMD_BUSY | STAT_KEY_STAGED)) == STAT_CMD_BUSY, $sformatf(
+               "A: STATUS %08h with a key load in flight", status));
+    @(posedge tb_otne.pclk);
+    tb_otne.a_datapath_reset = 1'b1;
+    start_clk();
+    repeat (6) @(posedge tb_otne.pclk);
+    get_status(1, status);
+    regs_check((status & (STAT_CMD_BUSY | STAT_DP_READY | STAT_KEY_STAGED)) == 0, $sformatf(
+               "A: STATUS %08h after a datapath reset over a key load", status));
+    expect_staging(1, 8'h00, 0, "after a datapath reset over a key load");
+    probes = {
+        probe(0, REG_CNT_FIRST, 0),
+        probe(0, REG_TX_CTR0_LO, 0),
+        probe(1, REG_CMD, COMMAND_SNAPSHOT)
+    };
+    release_with_probes(1, 0, 2, probes, rdata, refused);
+    expect_probe("datapath reset", 2, probes[0], rdata[0], refused[0], 1, '1, 0);
+    expect_probe("datapath reset", 4, probes[1], rdata[1], refused[1], 0, '1, 0);
+    expect_probe("datapath reset", 6, probes[2], rdata[2], refused[2], 0, 0, 0);
+    await_idle(1, "the snapshot after the datapath reset");
+    get_status(1, status);
+    regs_check((status & ~STAT_KEY_STAGED) == STAT_IDLE, $sformatf(
+               "A: STATUS %08h after the datapath reset, key slots must be empty", status));
+    expect_bank(1, '{0, 0}, '{0, 0}, "after the datapath reset");
+    tx_loaded = '{0, 0};
+    rx_loaded = '{0, 0};
+  endtask
+
+  // STATUS exactly at its reset value on edges 3 and 4 after a management reset alone, and
+  // CMD_BUSY clear on those edges after power-on, where a handoff may be pending
+  task automatic presetn_status();
+    logic [31:0] rdata[$];
+    bit refused[$];
+    probe_t probes[$];
+    for (int first_edge = 3; first_edge <= 4; first_edge++) begin
+      assert_reset(1, 1);
+      probes = {probe(0, REG_STATUS, 0)};
+      release_with_probes(1, 1, first_edge, probes, rdata, refused);
+      expect_probe("management reset", first_edge, probes[0], rdata[0], refused[0], 0, '1, 0);
+      await_idle(1, "the end of the management reset");
+    end
+  endtask
+
+  task automatic registers_test();
+    power_on();
+    if (test == "regs-presetn-status") begin
+      presetn_status();
+    end else begin
+      address_scan(1);
+      read_write(1);
+      staging_and_commands(1);
+      key_loads(1);
+      management_resets();
+      alarms_and_irq();
+      datapath_resets();
+    end
+    $display("%0d register checks and %0d errors, %0d errors elsewhere in the testbench", regs_checks,
+             errors, total_errors() - errors);
+    if (total_errors() == 0) begin
+      $display("KD-PASS tb_otne %s: %0d checks of the register map and the access rules passed",
+               test, regs_checks);
+    end else begin
+      $display("KD-FAIL tb_otne %s: %0d errors", test, total_errors());
+    end
+  endtask
