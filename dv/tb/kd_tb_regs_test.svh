@@ -518,15 +518,15 @@
     join
   endtask
 
-  // every word address of the 12-bit space, read, and written where nothing is mapped
+  // every word address of the 12-bit space, read, and written where nothing is mapped, back to back
   task automatic address_scan(input bit is_a);
     logic [31:0] value;
     bit err;
     int kind;
     int unmapped = 0;
+    @(posedge tb_otne.pclk);
     for (int a = 0; a < 4096; a += 4) begin
       kind = reg_kind(a);
-      @(posedge tb_otne.pclk);
       apb_raw(is_a, 0, a, 32'h0, 4'h0, 3'b000, value, err);
       if (kind == REG_NONE || kind == REG_WO)
         regs_check(err && value == 0, $sformatf(
@@ -537,7 +537,6 @@
     for (int a = 0; a < 4096; a += 4) begin
       if (reg_kind(a) != REG_NONE) continue;
       unmapped++;
-      @(posedge tb_otne.pclk);
       apb_raw(is_a, 1, a, 32'hFFFF_FFFF, 4'hF, 3'b000, value, err);
       regs_check(err, $sformatf("%s: write to unmapped address %03h taken", side(is_a), a));
     end
@@ -658,6 +657,16 @@
                                         side(is_a), refused_injections[i]));
     end
     expect_staging(is_a, 8'hFF, load_value, "after the refused commands");
+
+    // Every injection bit alone is taken, and a combination. The transmit delay buffer bits are
+    // left for the alarm checks, and the others find no receive traffic at A.
+    for (int b = 0; b < 11; b++) begin
+      if (b == 7 || b == 8) continue;
+      reg_write(is_a, REG_INJECT, 32'h1 << b);
+      await_idle(is_a, $sformatf("the injection of bit %0d", b));
+    end
+    reg_write(is_a, REG_INJECT, 32'h0000_0603);
+    await_idle(is_a, "an injection of four bits");
 
     // reserved bits are ignored: a snapshot with them all set
     command(is_a, 32'hFFFF_FC01, "a snapshot with reserved bits set");
@@ -919,8 +928,8 @@
     tb_otne.u_gen_a.start($urandom());
     reg_write(1, REG_ALARM, 32'hFFFF_FFFF);
     reg_read(1, REG_ALARM, alarm);
-    regs_check((alarm & ALM_IDLE) == ALM_IDLE && (alarm & (ALM_STX_SINGLE | ALM_STX_DOUBLE)) == 0,
-               $sformatf("A: ALARM %08h after clearing every bit", alarm));
+    regs_check((alarm & ALM_IDLE) == ALM_IDLE && (alarm & (ALM_STX_SINGLE | ALM_STX_DOUBLE)) == 0 &&
+               alarm[31:28] == 0, $sformatf("A: ALARM %08h after clearing every bit", alarm));
     command(1, COMMAND_SNAPSHOT_CLEAR, "a clearing snapshot before the injections");
 
     // single error with the reserved bits of INJECT set
@@ -1121,21 +1130,45 @@
     end
   endtask
 
+  // pready stays high on every pclk cycle, in reset as well
+  int pready_low = 0;
+
+  task automatic watch_pready();
+    forever begin
+      @(negedge tb_otne.pclk);
+      if (tb_otne.a_pready !== 1'b1 || tb_otne.b_pready !== 1'b1) begin
+        pready_low++;
+        if (pready_low <= 3)
+          fail($sformatf("pready low (A %b, B %b) at cycle %0d", tb_otne.a_pready,
+                         tb_otne.b_pready, tb_otne.cycle));
+      end
+    end
+  endtask
+
   task automatic registers_test();
+    fork
+      watch_pready();
+    join_none
     power_on();
     if (test == "regs-presetn-status") begin
       presetn_status();
     end else begin
-      address_scan(1);
-      read_write(1);
+      fork
+        address_scan(1);
+        address_scan(0);
+      join
+      fork
+        read_write(1);
+        read_write(0);
+      join
       staging_and_commands(1);
       key_loads(1);
       management_resets();
       alarms_and_irq();
       datapath_resets();
     end
-    $display("%0d register checks and %0d errors, %0d errors elsewhere in the testbench", regs_checks,
-             errors, total_errors() - errors);
+    $display("%0d register checks and %0d errors, %0d errors elsewhere in the testbench, %0d clk cycles",
+             regs_checks, errors, total_errors() - errors, tb_otne.cycle);
     if (total_errors() == 0) begin
       $display("KD-PASS tb_otne %s: %0d checks of the register map and the access rules passed",
                test, regs_checks);
