@@ -333,17 +333,13 @@
 
   // We stop clk to hold a handshake to the datapath open for as long as a check needs, because
   // otherwise the window is a few pclk cycles and the access under test would race the acknowledge.
-  bit clk_stopped = 0;
-
   task automatic stop_clk();
     @(negedge tb_otne.clk);
     force tb_otne.clk = 1'b0;
-    clk_stopped = 1;
   endtask
 
   task automatic start_clk();
     release tb_otne.clk;
-    clk_stopped = 0;
   endtask
 
   // run clk for a few cycles, then let the synchronizers settle on the stopped datapath
