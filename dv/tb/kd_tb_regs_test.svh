@@ -545,8 +545,27 @@
     expect_read(is_a, REG_ALARM, ALM_IDLE, "after writes to every unmapped address");
   endtask
 
+  // One or two configuration writes back to back, then STATUS back to back until CFG_BUSY clears.
+  // The second write lands while the first handoff is in flight.
+  task automatic handoff_reads(input bit is_a, input bit twice, output int reads);
+    logic [31:0] unused;
+    logic [31:0] status;
+    bit err;
+    reads = 0;
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, REG_TX_AID, $urandom(), 4'hF, 3'b000, unused, err);
+    if (twice) apb_raw(is_a, 1, REG_RX_AID, $urandom(), 4'hF, 3'b000, unused, err);
+    for (int i = 0; i < 100; i++) begin
+      apb_raw(is_a, 0, REG_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+      if (!status[21]) break;
+      reads++;
+    end
+  endtask
+
   // RW registers keep what is written, reserved bits read zero, partial strobes change nothing
   task automatic read_write(input bit is_a);
+    int single_reads;
+    int double_reads;
     logic [31:0] value;
     logic [31:0] status;
     logic [31:0] unused;
@@ -586,6 +605,17 @@
       reg_write(is_a, a, rw_reset(a));
     end
     await_idle(is_a, "the last handoff");
+
+    // a write during a handoff causes one more, so CFG_BUSY lasts longer than for one write
+    handoff_reads(is_a, 0, single_reads);
+    handoff_reads(is_a, 1, double_reads);
+    $display("%s: CFG_BUSY seen on %0d back-to-back STATUS reads after one write, %0d after two",
+             side(is_a), single_reads, double_reads);
+    regs_check(single_reads > 0 && double_reads > single_reads, $sformatf(
+               "%s: CFG_BUSY on %0d reads after one configuration write and %0d after two",
+               side(is_a), single_reads, double_reads));
+    foreach (RW_REGS[i]) reg_write(is_a, RW_REGS[i], rw_reset(RW_REGS[i]));
+    await_idle(is_a, "the handoff of the reset values");
 
     // read-only registers keep their value and refuse writes
     foreach (RW_REGS[i]) expect_read(is_a, RW_REGS[i], rw_reset(RW_REGS[i]), "after the RW pass");
