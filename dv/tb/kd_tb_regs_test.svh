@@ -938,7 +938,11 @@
     regs_check(status == (STAT_IDLE | slots), $sformatf(
                "%s: STATUS %08h %s, expected %08h (no handoff, slots kept, staging cleared)",
                side(is_a), status, what, STAT_IDLE | slots));
+    expect_read(is_a, REG_LANE_LOCK, 32'h0, what);
     expect_read(is_a, REG_ALARM, ALM_IDLE, what);
+    expect_read_refused(is_a, REG_CMD, what);
+    expect_read_refused(is_a, REG_INJECT, what);
+    for (int k = 0; k < 8; k++) expect_read_refused(is_a, REG_KEY0 + 4 * k, what);
     expect_bank(is_a, tx_loaded, rx_loaded, what);
   endtask
 
@@ -1043,6 +1047,7 @@
   // Datapath resets of A alone. Configuration, staging, ALARM and IRQ_EN are kept, keys, counters
   // and the bank are cleared, and the bank and commands wait for DP_READY.
   task automatic datapath_resets();
+    logic [31:0] written[9];
     logic [31:0] value;
     logic [31:0] status;
     logic [31:0] alarm;
@@ -1052,13 +1057,14 @@
     logic [31:0] ctrl = 32'h0000_0105;
     longint unsigned staged = random_value();
 
-    reg_write(1, REG_CTRL, ctrl);
-    reg_write(1, REG_RX_AID, 32'h8765_4321);
-    reg_write(1, REG_MISMATCH_LIMIT, 32'h7);
+    // every RW register away from its reset value
+    foreach (RW_REGS[i]) written[i] = $urandom() & rw_mask(RW_REGS[i]);
+    written[0] = ctrl;
+    written[6] = staged[31:0];
+    written[7] = staged[63:32];
+    written[8] = ALM_STX_SINGLE;
+    foreach (RW_REGS[i]) reg_write(1, RW_REGS[i], written[i]);
     for (int k = 0; k < 4; k++) reg_write(1, REG_KEY0 + 4 * k, $urandom());
-    reg_write(1, REG_LOAD_CTR_LO, staged[31:0]);
-    reg_write(1, REG_LOAD_CTR_HI, staged[63:32]);
-    reg_write(1, REG_IRQ_EN, ALM_STX_SINGLE);
     await_idle(1, "the configuration before the datapath reset");
     reg_read(1, REG_ALARM, alarm);
     regs_check(tb_otne.a_irq === 1'b1, "A: irq low with a set alarm enabled");
@@ -1069,10 +1075,7 @@
     regs_check((status & (STAT_DATAPATH | STAT_DP_READY | STAT_CMD_BUSY | STAT_KEY_STAGED)) ==
                32'h0F00_0000, $sformatf("A: STATUS %08h during the datapath reset", status));
     expect_read(1, REG_LANE_LOCK, 32'h0, "during the datapath reset");
-    expect_read(1, REG_CTRL, ctrl, "during the datapath reset");
-    expect_read(1, REG_RX_AID, 32'h8765_4321, "during the datapath reset");
-    expect_read(1, REG_MISMATCH_LIMIT, 32'h7, "during the datapath reset");
-    expect_read(1, REG_IRQ_EN, ALM_STX_SINGLE, "during the datapath reset");
+    foreach (RW_REGS[i]) expect_read(1, RW_REGS[i], written[i], "during the datapath reset");
     expect_staging(1, 8'h0F, staged, "during the datapath reset");
     reg_read(1, REG_ALARM, value);
     regs_check(value == alarm, $sformatf(
@@ -1101,7 +1104,7 @@
     expect_probe("datapath reset", 7, probes[3], rdata[3], refused[3], 0, STAT_DP_READY |
                  STAT_CFG_BUSY | STAT_CMD_BUSY | STAT_SLOT_READY, STAT_DP_READY | STAT_CFG_BUSY);
     await_idle(1, "the handoff after the datapath reset");
-    expect_read(1, REG_CTRL, ctrl, "after the datapath reset");
+    foreach (RW_REGS[i]) expect_read(1, RW_REGS[i], written[i], "after the datapath reset");
     expect_staging(1, 8'h0F, staged, "after the datapath reset");
     reg_read(1, REG_ALARM, value);
     regs_check(value == ALM_IDLE, $sformatf(
