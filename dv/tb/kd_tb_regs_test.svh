@@ -643,7 +643,7 @@
     logic [31:0] refused_injections[3] = '{32'h0, 32'h800, 32'hFFFF_F800};
     bit err;
 
-    // KEY_STAGED bit by bit, the partial strobe first; keys never read back
+    // KEY_STAGED bit by bit after a partial-strobe write, and no key reads back
     expect_write_refused(is_a, REG_KEY0 + 4 * 5, 32'hFFFF_FFFF, 4'b0111, "(partial strobe)");
     expect_staging(is_a, 8'h00, 0, "after a partial key write");
     for (int k = 0; k < 8; k++) begin
@@ -982,7 +982,7 @@
     expect_read(1, REG_CNT_STX_ECC_CORR, 0, "after the clearing snapshot");
     expect_read(1, REG_CNT_STX_ECC_UNCORR, 0, "after the clearing snapshot");
 
-    // write one to clear, bit by bit; defects stay while they last
+    // write one to clear, bit by bit, and the defects stay while they last
     reg_read(1, REG_ALARM, alarm);
     reg_write(1, REG_ALARM, 32'h0);
     reg_read(1, REG_ALARM, value);
@@ -1144,8 +1144,8 @@
     rx_loaded = '{0, 0};
   endtask
 
-  // STATUS exactly at its reset value on edges 3 and 4 after a management reset alone, and
-  // CMD_BUSY clear on those edges after power-on, where a handoff may be pending
+  // STATUS exactly at its reset value on edges 3 and 4 after a management reset alone. The
+  // power-on probe of this test wants CMD_BUSY clear on edge 3 as well.
   task automatic presetn_status();
     logic [31:0] rdata[$];
     bit refused[$];
