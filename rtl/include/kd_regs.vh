@@ -159,4 +159,18 @@ localparam KD_VAL_TX_CTR1 = 1;
 localparam KD_VAL_RX_FLOOR0 = 2;
 localparam KD_VAL_RX_FLOOR1 = 3;
 localparam KD_VAL_NUM = 4;
+// handoffs from pclk to clk: command bits and the configuration bus
+localparam KD_OP_SNAP = 0;
+localparam KD_OP_SNAP_CLEAR = 1;
+localparam KD_OP_LOAD_TX = 2;
+localparam KD_OP_LOAD_RX = 3;
+localparam KD_OP_ZEROIZE = 4;
+localparam KD_OP_W = 5;
+localparam KD_XFER_RX_AID = 0;
+localparam KD_XFER_TX_AID = 32;
+localparam KD_XFER_MISMATCH = 64;
+localparam KD_XFER_LOM = 68;
+localparam KD_XFER_LOF = 100;
+localparam KD_XFER_CTRL = 132;
+localparam KD_XFER_W = 141;
 /* verilator lint_on UNUSEDPARAM */

@@ -3,111 +3,209 @@
 // two-flop synchronizers and alarm events through the event synchronizer. Each side sees the other's
 // reset through a synchronized indication and never takes a request from a side that is in reset.
 module kd_mgt (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         pclk,
-    input  wire         presetn,
-    // APB4
-    input  wire         psel,
-    input  wire         penable,
-    input  wire         pwrite,
-    input  wire [ 11:0] paddr,
-    input  wire [ 31:0] pwdata,
-    input  wire [  3:0] pstrb,
-    input  wire [  2:0] pprot,
-    output wire [ 31:0] prdata,
-    output wire         pready,
-    output wire         pslverr,
-    output wire         irq,
-    // configuration
-    output wire         cfg_secure,
-    output wire         cfg_ais_on_fail,
-    output wire         cfg_fec_corr_en,
-    output wire         cfg_prbs_gen_en,
-    output wire         cfg_prbs_chk_en,
-    output wire         cfg_lpbk_ne,
-    output wire         cfg_lpbk_fe,
-    output wire         cfg_tx_slot,
-    output wire [ 31:0] cfg_tx_aid,
-    output wire [ 31:0] cfg_rx_aid,
-    output wire [ 15:0] cfg_lof_set,
-    output wire [ 15:0] cfg_lof_clr,
-    output wire [ 15:0] cfg_lom_set,
-    output wire [ 15:0] cfg_lom_clr,
-    output wire [  3:0] cfg_mismatch_limit,
-    output wire         dp_hold,
-    // key loads and commands
-    output wire         key_ld_tx,
-    output wire         key_ld_rx,
-    output wire         key_ld_slot,
-    output wire [255:0] key_ld_key,
-    output wire [ 63:0] key_ld_ctr,
-    output wire         zeroize,
-    output wire         inj_sm_bip,
-    output wire         inj_fec_sym,
-    output wire         inj_tag,
-    output wire         inj_lrx_ecc_single,
-    output wire         inj_lrx_ecc_double,
-    output wire         inj_fdec_ecc_single,
-    output wire         inj_fdec_ecc_double,
-    output wire         inj_stx_ecc_single,
-    output wire         inj_stx_ecc_double,
-    output wire         inj_srx_ecc_single,
-    output wire         inj_srx_ecc_double,
-    // status
-    input  wire [ 19:0] st_lane_lock,
-    input  wire         st_lane_align,
-    input  wire         st_oof,
-    input  wire         st_lof,
-    input  wire         st_oom,
-    input  wire         st_lom,
-    input  wire         st_ais,
-    input  wire         st_lck,
-    input  wire         st_oci,
-    input  wire         st_sm_bdi,
-    input  wire         st_pm_bdi,
-    input  wire         st_tx_slot_active,
-    input  wire         st_rx_slot_active,
-    input  wire [  1:0] st_rx_state,
-    input  wire [  1:0] st_tx_slot_ready,
-    input  wire [  1:0] st_rx_slot_ready,
-    input  wire         st_tx_key_busy,
-    input  wire         st_rx_key_busy,
-    input  wire [ 63:0] val_tx_ctr0,
-    input  wire [ 63:0] val_tx_ctr1,
-    input  wire [ 63:0] val_rx_floor0,
-    input  wire [ 63:0] val_rx_floor1,
-    // events
-    input  wire [  7:0] ev_fec_corr,
-    input  wire [  3:0] ev_fec_uncorr,
-    input  wire [  3:0] ev_sm_bip,
-    input  wire [  3:0] ev_sm_bei,
-    input  wire [  3:0] ev_pm_bip,
-    input  wire [  3:0] ev_pm_bei,
-    input  wire         ev_verd_pass,
-    input  wire         ev_verd_mismatch,
-    input  wire         ev_verd_replay,
-    input  wire         ev_verd_nokey,
-    input  wire         ev_verd_lost,
-    input  wire         ev_tx_smf,
-    input  wire         ev_tx_break,
-    input  wire         ev_sof_err,
-    input  wire         ev_mfas_err,
-    input  wire         ev_fas_err,
-    input  wire         ev_skew_err,
-    input  wire         ev_lane_slip,
-    input  wire         ev_lrx_ecc_corr,
-    input  wire         ev_lrx_ecc_uncorr,
-    input  wire         ev_fdec_ecc_corr,
-    input  wire         ev_fdec_ecc_uncorr,
-    input  wire         ev_stx_ecc_corr,
-    input  wire         ev_stx_ecc_uncorr,
-    input  wire         ev_srx_ecc_corr,
-    input  wire         ev_srx_ecc_uncorr,
-    input  wire [ 99:0] ev_prbs_err
+    clk,
+    rst_n,
+    pclk,
+    presetn,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    cfg_secure,
+    cfg_ais_on_fail,
+    cfg_fec_corr_en,
+    cfg_prbs_gen_en,
+    cfg_prbs_chk_en,
+    cfg_lpbk_ne,
+    cfg_lpbk_fe,
+    cfg_tx_slot,
+    cfg_tx_aid,
+    cfg_rx_aid,
+    cfg_lof_set,
+    cfg_lof_clr,
+    cfg_lom_set,
+    cfg_lom_clr,
+    cfg_mismatch_limit,
+    dp_hold,
+    key_ld_tx,
+    key_ld_rx,
+    key_ld_slot,
+    key_ld_key,
+    key_ld_ctr,
+    zeroize,
+    inj_sm_bip,
+    inj_fec_sym,
+    inj_tag,
+    inj_lrx_ecc_single,
+    inj_lrx_ecc_double,
+    inj_fdec_ecc_single,
+    inj_fdec_ecc_double,
+    inj_stx_ecc_single,
+    inj_stx_ecc_double,
+    inj_srx_ecc_single,
+    inj_srx_ecc_double,
+    st_lane_lock,
+    st_lane_align,
+    st_oof,
+    st_lof,
+    st_oom,
+    st_lom,
+    st_ais,
+    st_lck,
+    st_oci,
+    st_sm_bdi,
+    st_pm_bdi,
+    st_tx_slot_active,
+    st_rx_slot_active,
+    st_rx_state,
+    st_tx_slot_ready,
+    st_rx_slot_ready,
+    st_tx_key_busy,
+    st_rx_key_busy,
+    val_tx_ctr0,
+    val_tx_ctr1,
+    val_rx_floor0,
+    val_rx_floor1,
+    ev_fec_corr,
+    ev_fec_uncorr,
+    ev_sm_bip,
+    ev_sm_bei,
+    ev_pm_bip,
+    ev_pm_bei,
+    ev_verd_pass,
+    ev_verd_mismatch,
+    ev_verd_replay,
+    ev_verd_nokey,
+    ev_verd_lost,
+    ev_tx_smf,
+    ev_tx_break,
+    ev_sof_err,
+    ev_mfas_err,
+    ev_fas_err,
+    ev_skew_err,
+    ev_lane_slip,
+    ev_lrx_ecc_corr,
+    ev_lrx_ecc_uncorr,
+    ev_fdec_ecc_corr,
+    ev_fdec_ecc_uncorr,
+    ev_stx_ecc_corr,
+    ev_stx_ecc_uncorr,
+    ev_srx_ecc_corr,
+    ev_srx_ecc_uncorr,
+    ev_prbs_err
 );
 
   `include "kd_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire pclk;
+  input wire presetn;
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [11:0] paddr;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [31:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+  // configuration
+  output wire cfg_secure;
+  output wire cfg_ais_on_fail;
+  output wire cfg_fec_corr_en;
+  output wire cfg_prbs_gen_en;
+  output wire cfg_prbs_chk_en;
+  output wire cfg_lpbk_ne;
+  output wire cfg_lpbk_fe;
+  output wire cfg_tx_slot;
+  output wire [31:0] cfg_tx_aid;
+  output wire [31:0] cfg_rx_aid;
+  output wire [15:0] cfg_lof_set;
+  output wire [15:0] cfg_lof_clr;
+  output wire [15:0] cfg_lom_set;
+  output wire [15:0] cfg_lom_clr;
+  output wire [3:0] cfg_mismatch_limit;
+  output wire dp_hold;
+  // key loads and commands
+  output wire key_ld_tx;
+  output wire key_ld_rx;
+  output wire key_ld_slot;
+  output wire [255:0] key_ld_key;
+  output wire [63:0] key_ld_ctr;
+  output wire zeroize;
+  output wire inj_sm_bip;
+  output wire inj_fec_sym;
+  output wire inj_tag;
+  output wire inj_lrx_ecc_single;
+  output wire inj_lrx_ecc_double;
+  output wire inj_fdec_ecc_single;
+  output wire inj_fdec_ecc_double;
+  output wire inj_stx_ecc_single;
+  output wire inj_stx_ecc_double;
+  output wire inj_srx_ecc_single;
+  output wire inj_srx_ecc_double;
+  // status
+  input wire [19:0] st_lane_lock;
+  input wire st_lane_align;
+  input wire st_oof;
+  input wire st_lof;
+  input wire st_oom;
+  input wire st_lom;
+  input wire st_ais;
+  input wire st_lck;
+  input wire st_oci;
+  input wire st_sm_bdi;
+  input wire st_pm_bdi;
+  input wire st_tx_slot_active;
+  input wire st_rx_slot_active;
+  input wire [1:0] st_rx_state;
+  input wire [1:0] st_tx_slot_ready;
+  input wire [1:0] st_rx_slot_ready;
+  input wire st_tx_key_busy;
+  input wire st_rx_key_busy;
+  input wire [63:0] val_tx_ctr0;
+  input wire [63:0] val_tx_ctr1;
+  input wire [63:0] val_rx_floor0;
+  input wire [63:0] val_rx_floor1;
+  // events
+  input wire [7:0] ev_fec_corr;
+  input wire [3:0] ev_fec_uncorr;
+  input wire [3:0] ev_sm_bip;
+  input wire [3:0] ev_sm_bei;
+  input wire [3:0] ev_pm_bip;
+  input wire [3:0] ev_pm_bei;
+  input wire ev_verd_pass;
+  input wire ev_verd_mismatch;
+  input wire ev_verd_replay;
+  input wire ev_verd_nokey;
+  input wire ev_verd_lost;
+  input wire ev_tx_smf;
+  input wire ev_tx_break;
+  input wire ev_sof_err;
+  input wire ev_mfas_err;
+  input wire ev_fas_err;
+  input wire ev_skew_err;
+  input wire ev_lane_slip;
+  input wire ev_lrx_ecc_corr;
+  input wire ev_lrx_ecc_uncorr;
+  input wire ev_fdec_ecc_corr;
+  input wire ev_fdec_ecc_uncorr;
+  input wire ev_stx_ecc_corr;
+  input wire ev_stx_ecc_uncorr;
+  input wire ev_srx_ecc_corr;
+  input wire ev_srx_ecc_uncorr;
+  input wire [99:0] ev_prbs_err;
 
   // pprot carries nothing the block uses
   wire unused_pprot = ^pprot;
@@ -130,7 +228,7 @@ module kd_mgt (
   );
 
   // status into pclk
-  wire [19:0] mgt_status_c = {
+  wire [KD_ST_DP_W-1:0] mgt_status_c = {
     st_rx_key_busy,
     st_tx_key_busy,
     st_rx_state,
@@ -149,7 +247,7 @@ module kd_mgt (
     st_oof,
     st_lane_align
   };
-  wire [19:0] mgt_status_p;
+  wire [KD_ST_DP_W-1:0] mgt_status_p;
   wire [19:0] mgt_lane_lock_p;
 
   kd_sync2 #(
@@ -162,7 +260,7 @@ module kd_mgt (
   );
 
   // alarm events into pclk
-  wire [17:0] mgt_events_c = {
+  wire [KD_AL_EVENTS-1:0] mgt_events_c = {
     ev_srx_ecc_uncorr,
     ev_srx_ecc_corr,
     ev_stx_ecc_uncorr,
@@ -182,11 +280,11 @@ module kd_mgt (
     ev_lane_slip,
     ev_skew_err
   };
-  wire [17:0] mgt_events_p;
+  wire [KD_AL_EVENTS-1:0] mgt_events_p;
 
   genvar ev;
   generate
-    for (ev = 0; ev < 18; ev = ev + 1) begin : g_event_sync
+    for (ev = 0; ev < KD_AL_EVENTS; ev = ev + 1) begin : g_event_sync
       kd_sync_event u_sync (
           .src_clk  (clk),
           .src_rst_n(rst_n),
@@ -199,27 +297,27 @@ module kd_mgt (
   endgenerate
 
   // handshakes
-  wire         mgt_cfg_req_p;
-  wire         mgt_cfg_req_c;
-  wire         mgt_cfg_ack_c;
-  wire         mgt_cfg_ack_p;
-  wire         mgt_cfg_valid_c;
-  wire         mgt_cfg_valid_p;
-  wire [140:0] mgt_cfg_xfer;
-  wire         mgt_cmd_req_p;
-  wire         mgt_cmd_req_c;
-  wire         mgt_cmd_ack_c;
-  wire         mgt_cmd_ack_p;
-  wire [  4:0] mgt_cmd_op;
-  wire [ 10:0] mgt_cmd_inj;
-  wire         mgt_cmd_slot;
-  wire [255:0] mgt_cmd_key;
-  wire [ 63:0] mgt_cmd_ctr;
-  wire [ 10:0] mgt_inj;
-  wire         mgt_snap;
-  wire         mgt_snap_clear;
-  wire [  5:0] mgt_bank_sel;
-  wire [ 31:0] mgt_bank_rdata;
+  wire                 mgt_cfg_req_p;
+  wire                 mgt_cfg_req_c;
+  wire                 mgt_cfg_ack_c;
+  wire                 mgt_cfg_ack_p;
+  wire                 mgt_cfg_valid_c;
+  wire                 mgt_cfg_valid_p;
+  wire [KD_XFER_W-1:0] mgt_cfg_xfer;
+  wire                 mgt_cmd_req_p;
+  wire                 mgt_cmd_req_c;
+  wire                 mgt_cmd_ack_c;
+  wire                 mgt_cmd_ack_p;
+  wire [  KD_OP_W-1:0] mgt_cmd_op;
+  wire [ KD_INJ_W-1:0] mgt_cmd_inj;
+  wire                 mgt_cmd_slot;
+  wire [        255:0] mgt_cmd_key;
+  wire [         63:0] mgt_cmd_ctr;
+  wire [ KD_INJ_W-1:0] mgt_inj;
+  wire                 mgt_snap;
+  wire                 mgt_snap_clear;
+  wire [          5:0] mgt_bank_sel;
+  wire [ KD_CNT_W-1:0] mgt_bank_rdata;
 
   kd_sync2 #(
       .WIDTH(2)

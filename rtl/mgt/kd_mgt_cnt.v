@@ -2,48 +2,86 @@
 // copies all counters and the four 64-bit values into the bank on one edge, and a snapshot with
 // clear restarts each counter from that cycle's increment, so no event is lost across a clear.
 module kd_mgt_cnt (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        snap,
-    input  wire        snap_clear,
-    // increments
-    input  wire [ 7:0] ev_fec_corr,
-    input  wire [ 3:0] ev_fec_uncorr,
-    input  wire [ 3:0] ev_sm_bip,
-    input  wire [ 3:0] ev_sm_bei,
-    input  wire [ 3:0] ev_pm_bip,
-    input  wire [ 3:0] ev_pm_bei,
-    input  wire        ev_verd_pass,
-    input  wire        ev_verd_mismatch,
-    input  wire        ev_verd_replay,
-    input  wire        ev_verd_nokey,
-    input  wire        ev_verd_lost,
-    input  wire        ev_tx_smf,
-    input  wire        ev_tx_break,
-    input  wire        ev_sof_err,
-    input  wire        ev_mfas_err,
-    input  wire        ev_fas_err,
-    input  wire        ev_skew_err,
-    input  wire        ev_lane_slip,
-    input  wire        ev_lrx_ecc_corr,
-    input  wire        ev_lrx_ecc_uncorr,
-    input  wire        ev_fdec_ecc_corr,
-    input  wire        ev_fdec_ecc_uncorr,
-    input  wire        ev_stx_ecc_corr,
-    input  wire        ev_stx_ecc_uncorr,
-    input  wire        ev_srx_ecc_corr,
-    input  wire        ev_srx_ecc_uncorr,
-    input  wire [99:0] ev_prbs_err,
-    input  wire [63:0] val_tx_ctr0,
-    input  wire [63:0] val_tx_ctr1,
-    input  wire [63:0] val_rx_floor0,
-    input  wire [63:0] val_rx_floor1,
-    // bank read port, driven from pclk while the bank is still
-    input  wire [ 5:0] bank_sel,
-    output reg  [31:0] bank_rdata
+    clk,
+    rst_n,
+    snap,
+    snap_clear,
+    ev_fec_corr,
+    ev_fec_uncorr,
+    ev_sm_bip,
+    ev_sm_bei,
+    ev_pm_bip,
+    ev_pm_bei,
+    ev_verd_pass,
+    ev_verd_mismatch,
+    ev_verd_replay,
+    ev_verd_nokey,
+    ev_verd_lost,
+    ev_tx_smf,
+    ev_tx_break,
+    ev_sof_err,
+    ev_mfas_err,
+    ev_fas_err,
+    ev_skew_err,
+    ev_lane_slip,
+    ev_lrx_ecc_corr,
+    ev_lrx_ecc_uncorr,
+    ev_fdec_ecc_corr,
+    ev_fdec_ecc_uncorr,
+    ev_stx_ecc_corr,
+    ev_stx_ecc_uncorr,
+    ev_srx_ecc_corr,
+    ev_srx_ecc_uncorr,
+    ev_prbs_err,
+    val_tx_ctr0,
+    val_tx_ctr1,
+    val_rx_floor0,
+    val_rx_floor1,
+    bank_sel,
+    bank_rdata
 );
 
   `include "kd_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire snap;
+  input wire snap_clear;
+  // increments
+  input wire [7:0] ev_fec_corr;
+  input wire [3:0] ev_fec_uncorr;
+  input wire [3:0] ev_sm_bip;
+  input wire [3:0] ev_sm_bei;
+  input wire [3:0] ev_pm_bip;
+  input wire [3:0] ev_pm_bei;
+  input wire ev_verd_pass;
+  input wire ev_verd_mismatch;
+  input wire ev_verd_replay;
+  input wire ev_verd_nokey;
+  input wire ev_verd_lost;
+  input wire ev_tx_smf;
+  input wire ev_tx_break;
+  input wire ev_sof_err;
+  input wire ev_mfas_err;
+  input wire ev_fas_err;
+  input wire ev_skew_err;
+  input wire ev_lane_slip;
+  input wire ev_lrx_ecc_corr;
+  input wire ev_lrx_ecc_uncorr;
+  input wire ev_fdec_ecc_corr;
+  input wire ev_fdec_ecc_uncorr;
+  input wire ev_stx_ecc_corr;
+  input wire ev_stx_ecc_uncorr;
+  input wire ev_srx_ecc_corr;
+  input wire ev_srx_ecc_uncorr;
+  input wire [99:0] ev_prbs_err;
+  input wire [63:0] val_tx_ctr0;
+  input wire [63:0] val_tx_ctr1;
+  input wire [63:0] val_rx_floor0;
+  input wire [63:0] val_rx_floor1;
+  // bank read port, driven from pclk while the bank is still
+  input wire [5:0] bank_sel;
+  output reg [KD_CNT_W-1:0] bank_rdata;
 
   localparam INC_W = 8;
   localparam PRBS_LANES = 20;
@@ -141,7 +179,7 @@ module kd_mgt_cnt (
   // read port
   integer row;
   always @* begin
-    bank_rdata = 32'd0;
+    bank_rdata = {KD_CNT_W{1'b0}};
     for (row = 0; row < BANK_ROWS; row = row + 1) begin
       if (bank_sel == row[5:0]) begin
         bank_rdata = bank_flat[KD_CNT_W*row+:KD_CNT_W];

@@ -1,70 +1,95 @@
 // Destination side of the configuration and command handoffs, in clk
 module kd_mgt_dp (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         mg_up,
-    // configuration handoff
-    input  wire         cfg_req,
-    output reg          cfg_ack,
-    output reg          cfg_valid,
-    input  wire [140:0] cfg_xfer,
-    // command handoff
-    input  wire         cmd_req,
-    output reg          cmd_ack,
-    input  wire [  4:0] cmd_op,
-    input  wire [ 10:0] cmd_inj,
-    input  wire         cmd_slot,
-    input  wire [255:0] cmd_key,
-    input  wire [ 63:0] cmd_ctr,
-    // configuration in clk
-    output reg          cfg_secure,
-    output reg          cfg_ais_on_fail,
-    output reg          cfg_fec_corr_en,
-    output reg          cfg_prbs_gen_en,
-    output reg          cfg_prbs_chk_en,
-    output reg          cfg_lpbk_ne,
-    output reg          cfg_lpbk_fe,
-    output reg          cfg_tx_slot,
-    output reg  [ 31:0] cfg_tx_aid,
-    output reg  [ 31:0] cfg_rx_aid,
-    output reg  [ 15:0] cfg_lof_set,
-    output reg  [ 15:0] cfg_lof_clr,
-    output reg  [ 15:0] cfg_lom_set,
-    output reg  [ 15:0] cfg_lom_clr,
-    output reg  [  3:0] cfg_mismatch_limit,
-    // command pulses
-    output reg          snap,
-    output reg          snap_clear,
-    output reg          key_ld_tx,
-    output reg          key_ld_rx,
-    output reg          key_ld_slot,
-    output reg  [255:0] key_ld_key,
-    output reg  [ 63:0] key_ld_ctr,
-    output reg          zeroize,
-    output reg  [ 10:0] inj
+    clk,
+    rst_n,
+    mg_up,
+    cfg_req,
+    cfg_ack,
+    cfg_valid,
+    cfg_xfer,
+    cmd_req,
+    cmd_ack,
+    cmd_op,
+    cmd_inj,
+    cmd_slot,
+    cmd_key,
+    cmd_ctr,
+    cfg_secure,
+    cfg_ais_on_fail,
+    cfg_fec_corr_en,
+    cfg_prbs_gen_en,
+    cfg_prbs_chk_en,
+    cfg_lpbk_ne,
+    cfg_lpbk_fe,
+    cfg_tx_slot,
+    cfg_tx_aid,
+    cfg_rx_aid,
+    cfg_lof_set,
+    cfg_lof_clr,
+    cfg_lom_set,
+    cfg_lom_clr,
+    cfg_mismatch_limit,
+    snap,
+    snap_clear,
+    key_ld_tx,
+    key_ld_rx,
+    key_ld_slot,
+    key_ld_key,
+    key_ld_ctr,
+    zeroize,
+    inj
 );
 
   `include "kd_regs.vh"
 
-  localparam OP_SNAP = 0;
-  localparam OP_SNAP_CLEAR = 1;
-  localparam OP_LOAD_TX = 2;
-  localparam OP_LOAD_RX = 3;
-  localparam OP_ZEROIZE = 4;
-
-  // field positions in the handoff bus
-  localparam X_RX_AID = 0;
-  localparam X_TX_AID = 32;
-  localparam X_MISMATCH = 64;
-  localparam X_LOM = 68;
-  localparam X_LOF = 100;
-  localparam X_CTRL = 132;
+  input wire clk;
+  input wire rst_n;
+  input wire mg_up;
+  // configuration handoff
+  input wire cfg_req;
+  output reg cfg_ack;
+  output reg cfg_valid;
+  input wire [KD_XFER_W-1:0] cfg_xfer;
+  // command handoff
+  input wire cmd_req;
+  output reg cmd_ack;
+  input wire [KD_OP_W-1:0] cmd_op;
+  input wire [KD_INJ_W-1:0] cmd_inj;
+  input wire cmd_slot;
+  input wire [255:0] cmd_key;
+  input wire [63:0] cmd_ctr;
+  // configuration in clk
+  output reg cfg_secure;
+  output reg cfg_ais_on_fail;
+  output reg cfg_fec_corr_en;
+  output reg cfg_prbs_gen_en;
+  output reg cfg_prbs_chk_en;
+  output reg cfg_lpbk_ne;
+  output reg cfg_lpbk_fe;
+  output reg cfg_tx_slot;
+  output reg [31:0] cfg_tx_aid;
+  output reg [31:0] cfg_rx_aid;
+  output reg [15:0] cfg_lof_set;
+  output reg [15:0] cfg_lof_clr;
+  output reg [15:0] cfg_lom_set;
+  output reg [15:0] cfg_lom_clr;
+  output reg [3:0] cfg_mismatch_limit;
+  // command pulses
+  output reg snap;
+  output reg snap_clear;
+  output reg key_ld_tx;
+  output reg key_ld_rx;
+  output reg key_ld_slot;
+  output reg [255:0] key_ld_key;
+  output reg [63:0] key_ld_ctr;
+  output reg zeroize;
+  output reg [KD_INJ_W-1:0] inj;
 
   // the source may be in reset, so a request is taken only while it is up
   wire cfg_take = cfg_req && !cfg_ack && mg_up;
   wire cmd_take = cmd_req && !cmd_ack && mg_up;
 
-  wire [8:0] ctrl = cfg_xfer[X_CTRL+:9];
+  wire [8:0] ctrl = cfg_xfer[KD_XFER_CTRL+:9];
 
   // configuration capture
   always @(posedge clk or negedge rst_n) begin
@@ -98,41 +123,41 @@ module kd_mgt_dp (
         cfg_lpbk_ne        <= ctrl[KD_CTRL_LPBK_NE];
         cfg_lpbk_fe        <= ctrl[KD_CTRL_LPBK_FE];
         cfg_tx_slot        <= ctrl[KD_CTRL_TX_SLOT];
-        cfg_tx_aid         <= cfg_xfer[X_TX_AID+:32];
-        cfg_rx_aid         <= cfg_xfer[X_RX_AID+:32];
-        cfg_lof_set        <= cfg_xfer[X_LOF+:16];
-        cfg_lof_clr        <= cfg_xfer[X_LOF+16+:16];
-        cfg_lom_set        <= cfg_xfer[X_LOM+:16];
-        cfg_lom_clr        <= cfg_xfer[X_LOM+16+:16];
-        cfg_mismatch_limit <= cfg_xfer[X_MISMATCH+:4];
+        cfg_tx_aid         <= cfg_xfer[KD_XFER_TX_AID+:32];
+        cfg_rx_aid         <= cfg_xfer[KD_XFER_RX_AID+:32];
+        cfg_lof_set        <= cfg_xfer[KD_XFER_LOF+:16];
+        cfg_lof_clr        <= cfg_xfer[KD_XFER_LOF+16+:16];
+        cfg_lom_set        <= cfg_xfer[KD_XFER_LOM+:16];
+        cfg_lom_clr        <= cfg_xfer[KD_XFER_LOM+16+:16];
+        cfg_mismatch_limit <= cfg_xfer[KD_XFER_MISMATCH+:4];
       end
     end
   end
 
   // command pulses, one cycle each, a cycle after the command is taken
-  reg [ 4:0] op_s1;
-  reg [10:0] inj_s1;
+  reg [ KD_OP_W-1:0] op_s1;
+  reg [KD_INJ_W-1:0] inj_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_ack    <= 1'b0;
-      op_s1      <= 5'd0;
-      inj_s1     <= 11'd0;
+      op_s1      <= {KD_OP_W{1'b0}};
+      inj_s1     <= {KD_INJ_W{1'b0}};
       snap       <= 1'b0;
       snap_clear <= 1'b0;
       key_ld_tx  <= 1'b0;
       key_ld_rx  <= 1'b0;
       zeroize    <= 1'b0;
-      inj        <= 11'd0;
+      inj        <= {KD_INJ_W{1'b0}};
     end else begin
       cmd_ack    <= cmd_req;
-      op_s1      <= cmd_take ? cmd_op : 5'd0;
-      inj_s1     <= cmd_take ? cmd_inj : 11'd0;
-      snap       <= op_s1[OP_SNAP];
-      snap_clear <= op_s1[OP_SNAP_CLEAR];
-      key_ld_tx  <= op_s1[OP_LOAD_TX];
-      key_ld_rx  <= op_s1[OP_LOAD_RX];
-      zeroize    <= op_s1[OP_ZEROIZE];
+      op_s1      <= cmd_take ? cmd_op : {KD_OP_W{1'b0}};
+      inj_s1     <= cmd_take ? cmd_inj : {KD_INJ_W{1'b0}};
+      snap       <= op_s1[KD_OP_SNAP];
+      snap_clear <= op_s1[KD_OP_SNAP_CLEAR];
+      key_ld_tx  <= op_s1[KD_OP_LOAD_TX];
+      key_ld_rx  <= op_s1[KD_OP_LOAD_RX];
+      zeroize    <= op_s1[KD_OP_ZEROIZE];
       inj        <= inj_s1;
     end
   end
@@ -141,7 +166,7 @@ module kd_mgt_dp (
   // change it under the pulse. The copy is held one cycle past the pulse and then cleared.
   localparam HOLD_CYCLES = 3'd4;
 
-  wire       load_take = cmd_take && (cmd_op[OP_LOAD_TX] || cmd_op[OP_LOAD_RX]);
+  wire       load_take = cmd_take && (cmd_op[KD_OP_LOAD_TX] || cmd_op[KD_OP_LOAD_RX]);
   reg  [2:0] key_hold_q;
 
   always @(posedge clk or negedge rst_n) begin

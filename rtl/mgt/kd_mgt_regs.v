@@ -3,50 +3,73 @@
 // into clk. Every refusal is decided in the access phase from the current state, so a request that
 // gets pslverr never changes anything.
 module kd_mgt_regs (
-    input  wire         pclk,
-    input  wire         presetn,
-    // APB4
-    input  wire         psel,
-    input  wire         penable,
-    input  wire         pwrite,
-    input  wire [ 11:0] paddr,
-    input  wire [ 31:0] pwdata,
-    input  wire [  3:0] pstrb,
-    output reg  [ 31:0] prdata,
-    output wire         pready,
-    output wire         pslverr,
-    output reg          irq,
-    // datapath view, already synchronized to pclk
-    input  wire         dp_ready,
-    input  wire [ 19:0] dp_status,
-    input  wire [ 19:0] dp_lane_lock,
-    input  wire [ 17:0] dp_events,
-    // snapshot bank read port
-    output reg  [  5:0] bank_sel,
-    input  wire [ 31:0] bank_rdata,
-    // configuration handoff
-    output reg          cfg_req,
-    input  wire         cfg_ack,
-    input  wire         cfg_valid,
-    output reg  [140:0] cfg_xfer,
-    // command handoff
-    output reg          cmd_req,
-    input  wire         cmd_ack,
-    output reg  [  4:0] cmd_op,
-    output reg  [ 10:0] cmd_inj,
-    output reg          cmd_slot,
-    output reg  [255:0] cmd_key,
-    output reg  [ 63:0] cmd_ctr
+    pclk,
+    presetn,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    dp_ready,
+    dp_status,
+    dp_lane_lock,
+    dp_events,
+    bank_sel,
+    bank_rdata,
+    cfg_req,
+    cfg_ack,
+    cfg_valid,
+    cfg_xfer,
+    cmd_req,
+    cmd_ack,
+    cmd_op,
+    cmd_inj,
+    cmd_slot,
+    cmd_key,
+    cmd_ctr
 );
 
   `include "kd_regs.vh"
 
-  // cmd_op bits
-  localparam OP_SNAP = 0;
-  localparam OP_SNAP_CLEAR = 1;
-  localparam OP_LOAD_TX = 2;
-  localparam OP_LOAD_RX = 3;
-  localparam OP_ZEROIZE = 4;
+  input wire pclk;
+  input wire presetn;
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [11:0] paddr;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  output reg [31:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output reg irq;
+  // datapath view, already synchronized to pclk
+  input wire dp_ready;
+  input wire [KD_ST_DP_W-1:0] dp_status;
+  input wire [19:0] dp_lane_lock;
+  input wire [KD_AL_EVENTS-1:0] dp_events;
+  // snapshot bank read port
+  output reg [5:0] bank_sel;
+  input wire [KD_CNT_W-1:0] bank_rdata;
+  // configuration handoff
+  output reg cfg_req;
+  input wire cfg_ack;
+  input wire cfg_valid;
+  output reg [KD_XFER_W-1:0] cfg_xfer;
+  // command handoff
+  output reg cmd_req;
+  input wire cmd_ack;
+  output reg [KD_OP_W-1:0] cmd_op;
+  output reg [KD_INJ_W-1:0] cmd_inj;
+  output reg cmd_slot;
+  output reg [255:0] cmd_key;
+  output reg [63:0] cmd_ctr;
 
   // status fields used for refusals
   localparam ST_TX_SLOT_ACTIVE = KD_ST_TX_SLOT_ACTIVE;
@@ -155,7 +178,7 @@ module kd_mgt_regs (
 
   // read data
   wire [31:0] status_word = {
-    key_staged_q, 1'b0, dp_ready, cfg_busy, cmd_busy, dp_status & {20{dp_ready}}
+    key_staged_q, 1'b0, dp_ready, cfg_busy, cmd_busy, dp_status & {KD_ST_DP_W{dp_ready}}
   };
 
   always @* begin
@@ -229,7 +252,7 @@ module kd_mgt_regs (
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       cmd_req  <= 1'b0;
-      cmd_op   <= 5'd0;
+      cmd_op   <= {KD_OP_W{1'b0}};
       cmd_inj  <= {KD_INJ_W{1'b0}};
       cmd_slot <= 1'b0;
       cmd_key  <= 256'd0;
@@ -239,21 +262,21 @@ module kd_mgt_regs (
       cmd_key <= 256'd0;
       cmd_ctr <= 64'd0;
     end else if (cmd_accept) begin
-      cmd_req               <= 1'b1;
-      cmd_op[OP_SNAP]       <= pwdata[KD_CMD_SNAPSHOT];
-      cmd_op[OP_SNAP_CLEAR] <= pwdata[KD_CMD_SNAPSHOT_CLEAR];
-      cmd_op[OP_LOAD_TX]    <= pwdata[KD_CMD_KEY_LOAD] && !cmd_dir_rx;
-      cmd_op[OP_LOAD_RX]    <= pwdata[KD_CMD_KEY_LOAD] && cmd_dir_rx;
-      cmd_op[OP_ZEROIZE]    <= pwdata[KD_CMD_ZEROIZE];
-      cmd_inj               <= {KD_INJ_W{1'b0}};
-      cmd_slot              <= cmd_load_slot;
+      cmd_req                  <= 1'b1;
+      cmd_op[KD_OP_SNAP]       <= pwdata[KD_CMD_SNAPSHOT];
+      cmd_op[KD_OP_SNAP_CLEAR] <= pwdata[KD_CMD_SNAPSHOT_CLEAR];
+      cmd_op[KD_OP_LOAD_TX]    <= pwdata[KD_CMD_KEY_LOAD] && !cmd_dir_rx;
+      cmd_op[KD_OP_LOAD_RX]    <= pwdata[KD_CMD_KEY_LOAD] && cmd_dir_rx;
+      cmd_op[KD_OP_ZEROIZE]    <= pwdata[KD_CMD_ZEROIZE];
+      cmd_inj                  <= {KD_INJ_W{1'b0}};
+      cmd_slot                 <= cmd_load_slot;
       if (pwdata[KD_CMD_KEY_LOAD]) begin
         cmd_key <= key_q;
         cmd_ctr <= load_ctr_q;
       end
     end else if (inj_accept) begin
       cmd_req <= 1'b1;
-      cmd_op  <= 5'd0;
+      cmd_op  <= {KD_OP_W{1'b0}};
       cmd_inj <= pwdata[KD_INJ_W-1:0];
     end else if (cmd_req && cmd_ack) begin
       cmd_req <= 1'b0;
@@ -270,7 +293,7 @@ module kd_mgt_regs (
     if (!presetn) begin
       cfg_req       <= 1'b0;
       cfg_pending_q <= 1'b0;
-      cfg_xfer      <= 141'd0;
+      cfg_xfer      <= {KD_XFER_W{1'b0}};
     end else begin
       if (!dp_ready) begin
         cfg_req <= 1'b0;
@@ -291,7 +314,7 @@ module kd_mgt_regs (
   end
 
   // sticky alarms
-  wire [9:0] defects = {
+  wire [KD_AL_DEFECTS-1:0] defects = {
     dp_status[KD_ST_PM_BDI],
     dp_status[KD_ST_SM_BDI],
     dp_status[KD_ST_OCI],

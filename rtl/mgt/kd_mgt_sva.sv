@@ -1,34 +1,65 @@
 // kd_mgt checks
 module kd_mgt_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         pclk,
-    input logic         presetn,
-    input logic         psel,
-    input logic         penable,
-    input logic         pready,
-    input logic         pslverr,
-    input logic         cfg_req,
-    input logic         cfg_ack,
-    input logic [140:0] cfg_xfer,
-    input logic         cmd_req,
-    input logic         cmd_ack,
-    input logic [  4:0] cmd_op,
-    input logic [ 10:0] cmd_inj,
-    input logic         cmd_slot,
-    input logic [255:0] cmd_key,
-    input logic [ 63:0] cmd_ctr,
-    input logic         key_ld_tx,
-    input logic         key_ld_rx,
-    input logic         key_ld_slot,
-    input logic [255:0] key_ld_key,
-    input logic [ 63:0] key_ld_ctr,
-    input logic         zeroize,
-    input logic [ 27:0] alarm,
-    input logic [ 27:0] alarm_set,
-    input logic [ 27:0] irq_en,
-    input logic         irq
+    clk,
+    rst_n,
+    pclk,
+    presetn,
+    psel,
+    penable,
+    pready,
+    pslverr,
+    cfg_req,
+    cfg_ack,
+    cfg_xfer,
+    cmd_req,
+    cmd_ack,
+    cmd_op,
+    cmd_inj,
+    cmd_slot,
+    cmd_key,
+    cmd_ctr,
+    key_ld_tx,
+    key_ld_rx,
+    key_ld_slot,
+    key_ld_key,
+    key_ld_ctr,
+    zeroize,
+    alarm,
+    alarm_set,
+    irq_en,
+    irq
 );
+
+  `include "kd_regs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic pclk;
+  input logic presetn;
+  input logic psel;
+  input logic penable;
+  input logic pready;
+  input logic pslverr;
+  input logic cfg_req;
+  input logic cfg_ack;
+  input logic [KD_XFER_W-1:0] cfg_xfer;
+  input logic cmd_req;
+  input logic cmd_ack;
+  input logic [KD_OP_W-1:0] cmd_op;
+  input logic [KD_INJ_W-1:0] cmd_inj;
+  input logic cmd_slot;
+  input logic [255:0] cmd_key;
+  input logic [63:0] cmd_ctr;
+  input logic key_ld_tx;
+  input logic key_ld_rx;
+  input logic key_ld_slot;
+  input logic [255:0] key_ld_key;
+  input logic [63:0] key_ld_ctr;
+  input logic zeroize;
+  input logic [KD_AL_W-1:0] alarm;
+  input logic [KD_AL_W-1:0] alarm_set;
+  input logic [KD_AL_W-1:0] irq_en;
+  input logic irq;
 
   // APB
   a_no_wait_states :
@@ -45,11 +76,11 @@ module kd_mgt_sva (
   assert property (@(posedge pclk) disable iff (!presetn) $rose(cfg_req) |-> !cfg_ack);
 
   // what crosses stays put while its request is up
-  wire [336:0] cmd_fields = {cmd_op, cmd_inj, cmd_slot, cmd_key, cmd_ctr};
-  reg          cmd_req_q;
-  reg          cfg_req_q;
-  reg  [336:0] cmd_fields_q;
-  reg  [140:0] cfg_xfer_q;
+  wire [        336:0] cmd_fields = {cmd_op, cmd_inj, cmd_slot, cmd_key, cmd_ctr};
+  reg                  cmd_req_q;
+  reg                  cfg_req_q;
+  reg  [        336:0] cmd_fields_q;
+  reg  [KD_XFER_W-1:0] cfg_xfer_q;
 
   always_ff @(posedge pclk) begin
     cmd_req_q    <= cmd_req;
@@ -96,8 +127,8 @@ module kd_mgt_sva (
   assert property (@(posedge clk) disable iff (!rst_n) zeroize |=> !zeroize);
 
   // sticky alarms: a set wins over a clear in the same cycle, and irq follows a cycle later
-  reg [27:0] alarm_set_q;
-  reg        irq_next_q;
+  reg [KD_AL_W-1:0] alarm_set_q;
+  reg               irq_next_q;
 
   always_ff @(posedge pclk) begin
     alarm_set_q <= alarm_set;
