@@ -16,31 +16,28 @@ module kd_secded_dec #(
   wire    [DATA_W-1:0] data_raw = code[DATA_W-1:0];
   wire    [ HAM_W-1:0] ham_raw = code[DATA_W+HAM_W-1:DATA_W];
 
-  reg     [ HAM_W-1:0] syndrome;
-  reg                  parity_fail;
-  integer              pos;
-  integer              bit_idx;
-  integer              chk;
+  // check bits recomputed from the data as read, overall parity unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [DATA_W+CHECK_W-1:0] recode;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kd_secded_enc #(
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
+  ) u_recode (
+      .data(data_raw),
+      .code(recode)
+  );
+
+  wire    [HAM_W-1:0] syndrome = ham_raw ^ recode[DATA_W+HAM_W-1:DATA_W];
+  wire                parity_fail = ^code;
+  integer             pos;
+  integer             bit_idx;
 
   always @* begin
-    syndrome = ham_raw;
-    pos = 3;
-    for (bit_idx = 0; bit_idx < DATA_W; bit_idx = bit_idx + 1) begin
-      while ((pos & (pos - 1)) == 0) begin
-        pos = pos + 1;
-      end
-      for (chk = 0; chk < HAM_W; chk = chk + 1) begin
-        if (pos[chk]) begin
-          syndrome[chk] = syndrome[chk] ^ data_raw[bit_idx];
-        end
-      end
-      pos = pos + 1;
-    end
-    parity_fail = ^code;
-
     // correct the data bit whose position the syndrome names
     data = data_raw;
-    pos = 3;
+    pos  = 3;
     for (bit_idx = 0; bit_idx < DATA_W; bit_idx = bit_idx + 1) begin
       while ((pos & (pos - 1)) == 0) begin
         pos = pos + 1;
