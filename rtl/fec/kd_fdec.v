@@ -52,8 +52,6 @@ module kd_fdec (
   localparam OMEGA_W = T * SYM_W;
   localparam K_W = 6;
   localparam LAST_WORD = KD_ROW_WORDS - 1;
-  localparam ROW_2 = 2 * KD_ROW_WORDS;
-  localparam ROW_3 = 3 * KD_ROW_WORDS;
 
   // Solver A takes codewords 0-5, B 6-10 and C 11-15, one per 16-step slot.
   // A row's last decision lands 102 steps after its last word, so its first word
@@ -76,24 +74,12 @@ module kd_fdec (
 
   // input stage
   wire [KD_WIDX_W-1:0] in_widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
-  reg  [KD_RIDX_W-1:0] in_rword;
+  wire [KD_RIDX_W-1:0] in_rword = kd_row_word(in_widx);
 
-  always @* begin
-    if (in_widx >= ROW_3) begin
-      in_rword = in_widx[KD_RIDX_W-1:0] - ROW_3[KD_RIDX_W-1:0];
-    end else if (in_widx >= ROW_2) begin
-      in_rword = in_widx[KD_RIDX_W-1:0] - ROW_2[KD_RIDX_W-1:0];
-    end else if (in_widx >= KD_ROW_WORDS) begin
-      in_rword = in_widx[KD_RIDX_W-1:0] - KD_ROW_WORDS[KD_RIDX_W-1:0];
-    end else begin
-      in_rword = in_widx[KD_RIDX_W-1:0];
-    end
-  end
-
-  reg                 fdec_valid_s1;
-  reg [KD_WORD_W-1:0] fdec_data_s1;
-  reg [SB_KEEP_W-1:0] fdec_sb_s1;
-  reg [KD_RIDX_W-1:0] fdec_rword_s1;
+  reg                  fdec_valid_s1;
+  reg  [KD_WORD_W-1:0] fdec_data_s1;
+  reg  [SB_KEEP_W-1:0] fdec_sb_s1;
+  reg  [KD_RIDX_W-1:0] fdec_rword_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -34,32 +34,18 @@ module kd_fenc (
   localparam PAR = KD_RS_PARITY;
   localparam REM_W = PAR * SYM_W;
   localparam PAR_START = KD_RS_K * KD_RS_CW_PER_ROW;
-  localparam ROW_2 = 2 * KD_ROW_WORDS;
-  localparam ROW_3 = 3 * KD_ROW_WORDS;
 
-  // row word from the frame word index, subtracted in 7 bits
+  // row word from the frame word index
   wire [KD_WIDX_W-1:0] in_widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
-  reg  [KD_RIDX_W-1:0] in_rword;
-
-  always @* begin
-    if (in_widx >= ROW_3) begin
-      in_rword = in_widx[KD_RIDX_W-1:0] - ROW_3[KD_RIDX_W-1:0];
-    end else if (in_widx >= ROW_2) begin
-      in_rword = in_widx[KD_RIDX_W-1:0] - ROW_2[KD_RIDX_W-1:0];
-    end else if (in_widx >= KD_ROW_WORDS) begin
-      in_rword = in_widx[KD_RIDX_W-1:0] - KD_ROW_WORDS[KD_RIDX_W-1:0];
-    end else begin
-      in_rword = in_widx[KD_RIDX_W-1:0];
-    end
-  end
+  wire [KD_RIDX_W-1:0] in_rword = kd_row_word(in_widx);
 
   // row position of the incoming word, and the symbol counts of a low (0-7) and
   // a high (8-15) codeword in it
-  wire       in_first = (in_rword == 0);
-  wire       in_data_word = (in_rword <= KD_PAY_LAST_WORD[KD_RIDX_W-1:0]);
-  wire       in_last_data = (in_rword == KD_PAY_LAST_WORD[KD_RIDX_W-1:0]);
-  reg  [1:0] in_count_low;
-  reg  [1:0] in_count_high;
+  wire                 in_first = (in_rword == 0);
+  wire                 in_data_word = (in_rword <= KD_PAY_LAST_WORD[KD_RIDX_W-1:0]);
+  wire                 in_last_data = (in_rword == KD_PAY_LAST_WORD[KD_RIDX_W-1:0]);
+  reg  [          1:0] in_count_low;
+  reg  [          1:0] in_count_high;
 
   always @* begin
     if (!in_data_word) begin

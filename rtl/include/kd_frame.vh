@@ -16,6 +16,8 @@ localparam KD_ROW_WORDS = 102;
 localparam KD_FRAME_WORDS = 408;
 localparam KD_WIDX_W = 9;
 localparam KD_RIDX_W = 7;
+localparam KD_ROW2_FIRST = 2 * KD_ROW_WORDS;
+localparam KD_ROW3_FIRST = 3 * KD_ROW_WORDS;
 
 // multilane distribution
 localparam KD_LLM_MOD = 240;
@@ -86,3 +88,20 @@ localparam [7:0] KD_LCK_BYTE = 8'h55;
 localparam [7:0] KD_OCI_BYTE = 8'h66;
 localparam [7:0] KD_AIS_BYTE = 8'hFF;
 /* verilator lint_on UNUSEDPARAM */
+
+// word position within its row
+// The result is below 128, so the low bits of each difference are enough.
+function [KD_RIDX_W-1:0] kd_row_word;
+  input [KD_WIDX_W-1:0] frame_widx;
+  begin
+    if (frame_widx >= KD_ROW3_FIRST) begin
+      kd_row_word = frame_widx[KD_RIDX_W-1:0] - KD_ROW3_FIRST[KD_RIDX_W-1:0];
+    end else if (frame_widx >= KD_ROW2_FIRST) begin
+      kd_row_word = frame_widx[KD_RIDX_W-1:0] - KD_ROW2_FIRST[KD_RIDX_W-1:0];
+    end else if (frame_widx >= KD_ROW_WORDS) begin
+      kd_row_word = frame_widx[KD_RIDX_W-1:0] - KD_ROW_WORDS[KD_RIDX_W-1:0];
+    end else begin
+      kd_row_word = frame_widx[KD_RIDX_W-1:0];
+    end
+  end
+endfunction

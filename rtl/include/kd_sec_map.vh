@@ -13,18 +13,6 @@ function [1:0] kd_sec_row;
   end
 endfunction
 
-// word position within its row
-// The result is below 128, so the low seven bits of the difference do.
-function [6:0] kd_sec_rw;
-  input [8:0] word_index;
-  begin
-    if (word_index >= 9'd306) kd_sec_rw = word_index[6:0] - 7'd50;
-    else if (word_index >= 9'd204) kd_sec_rw = word_index[6:0] - 7'd76;
-    else if (word_index >= 9'd102) kd_sec_rw = word_index[6:0] - 7'd102;
-    else kd_sec_rw = word_index[6:0];
-  end
-endfunction
-
 // payload bytes of a word, bit 39 = byte 0
 function [39:0] kd_sec_pay_mask;
   input [6:0] rw;

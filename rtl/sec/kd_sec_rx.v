@@ -65,7 +65,7 @@ module kd_sec_rx (
   wire [1:0] in_bad_w1 = in_sb[KD_SB_BAD_LSB+KD_SB_BAD_W-1-KD_SOH_W1_BYTE-:2];
   wire [5:0] in_bad_w2 = in_sb[KD_SB_BAD_LSB+KD_SB_BAD_W-1-KD_SOH_W2_BYTE-:6];
   wire in_good = in_sb[KD_SB_INF] && in_sb[KD_SB_INM] && in_sb[KD_SB_LALIGN] && !in_sb[KD_SB_BREAK];
-  wire [6:0] in_rw = kd_sec_rw(in_widx);
+  wire [KD_RIDX_W-1:0] in_rw = kd_row_word(in_widx);
   wire in_smf_start = in_valid && in_good && in_widx == 9'd0 && in_frame == 4'd0;
   wire in_smf_end = in_widx == 9'd401 && in_frame == 4'd15;
 
@@ -284,7 +284,7 @@ module kd_sec_rx (
   wire ot_valid = dl_valid[DEPTH-1];
   wire [KD_WIDX_W-1:0] ot_widx = ot_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire [3:0] ot_frame = ot_sb[KD_SB_MFAS_LSB+:4];
-  wire [6:0] ot_rw = kd_sec_rw(ot_widx);
+  wire [KD_RIDX_W-1:0] ot_rw = kd_row_word(ot_widx);
   wire ot_start = ot_widx == 9'd0 && ot_frame == 4'd0;
   wire [2:0] ot_need = kd_sec_lanes(ot_rw) | {2'b00, ot_start};
   wire ot_dec = ot_valid && dl_dec[DEPTH-1] && (&(aes_ks_valid | ~ot_need));

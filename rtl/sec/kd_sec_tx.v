@@ -62,7 +62,7 @@ module kd_sec_tx (
   wire [KD_WIDX_W-1:0] in_widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire [3:0] in_frame = in_sb[KD_SB_MFAS_LSB+:4];
   wire in_break = in_sb[KD_SB_BREAK];
-  wire [6:0] in_rw = kd_sec_rw(in_widx);
+  wire [KD_RIDX_W-1:0] in_rw = kd_row_word(in_widx);
   wire in_smf_start = in_valid && (in_widx == 9'd0) && (in_frame == 4'd0);
   wire in_hdr_frame = (in_frame == KD_HDR_FRAME0[3:0]) || (in_frame == KD_HDR_FRAME1[3:0]);
 
@@ -288,7 +288,7 @@ module kd_sec_tx (
   wire [1:0] ot_mode = ot_ecc_bad ? MODE_LCK : ot_mode_ks;
   wire [KD_WIDX_W-1:0] ot_widx = ot_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire [3:0] ot_frame = ot_sb[KD_SB_MFAS_LSB+:4];
-  wire [6:0] ot_rw = kd_sec_rw(ot_widx);
+  wire [KD_RIDX_W-1:0] ot_rw = kd_row_word(ot_widx);
   assign ot_need = kd_sec_lanes(ot_rw) | {2'b00, ot_widx == 9'd0 && ot_frame == 4'd0};
   wire [1:0] ot_row = kd_sec_row(ot_widx);
   wire ot_smf_start = ot_valid && ot_widx == 9'd0 && ot_frame == 4'd0;
