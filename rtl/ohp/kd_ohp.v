@@ -3,45 +3,83 @@
 // part checks the ODU overhead after decryption and drives the client, with ODU-AIS as the
 // consequent action. The receive SM BIP result and the local defects go back to the transmitter.
 module kd_ohp (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         inj_sm_bip,
-    // transmit SM
-    input  wire         smt_in_valid,
-    input  wire [319:0] smt_in_data,
-    input  wire [ 69:0] smt_in_sb,
-    output wire         smt_out_valid,
-    output wire [319:0] smt_out_data,
-    output wire [ 69:0] smt_out_sb,
-    // receive SM
-    input  wire         smr_in_valid,
-    input  wire [319:0] smr_in_data,
-    input  wire [ 69:0] smr_in_sb,
-    output wire         smr_out_valid,
-    output wire [319:0] smr_out_data,
-    output wire [ 69:0] smr_out_sb,
-    // receive PM and client
-    input  wire         pmr_in_valid,
-    input  wire [319:0] pmr_in_data,
-    input  wire [ 69:0] pmr_in_sb,
-    input  wire         pmr_ais_req,
-    output wire         cli_valid,
-    output wire         cli_sof,
-    output wire [319:0] cli_data,
-    // defects
-    input  wire         lane_align,
-    input  wire         lof,
-    input  wire         lom,
-    output wire         st_ais,
-    output wire         st_lck,
-    output wire         st_oci,
-    output wire         st_sm_bdi,
-    output wire         st_pm_bdi,
-    output wire [  3:0] ev_sm_bip,
-    output wire [  3:0] ev_sm_bei,
-    output wire [  3:0] ev_pm_bip,
-    output wire [  3:0] ev_pm_bei
+    clk,
+    rst_n,
+    inj_sm_bip,
+    smt_in_valid,
+    smt_in_data,
+    smt_in_sb,
+    smt_out_valid,
+    smt_out_data,
+    smt_out_sb,
+    smr_in_valid,
+    smr_in_data,
+    smr_in_sb,
+    smr_out_valid,
+    smr_out_data,
+    smr_out_sb,
+    pmr_in_valid,
+    pmr_in_data,
+    pmr_in_sb,
+    pmr_ais_req,
+    cli_valid,
+    cli_sof,
+    cli_data,
+    lane_align,
+    lof,
+    lom,
+    st_ais,
+    st_lck,
+    st_oci,
+    st_sm_bdi,
+    st_pm_bdi,
+    ev_sm_bip,
+    ev_sm_bei,
+    ev_pm_bip,
+    ev_pm_bei
 );
+
+  `include "kd_frame.vh"
+  `include "kd_word.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire inj_sm_bip;
+  // transmit SM
+  input wire smt_in_valid;
+  input wire [KD_WORD_W-1:0] smt_in_data;
+  input wire [KD_SB_W-1:0] smt_in_sb;
+  output wire smt_out_valid;
+  output wire [KD_WORD_W-1:0] smt_out_data;
+  output wire [KD_SB_W-1:0] smt_out_sb;
+  // receive SM
+  input wire smr_in_valid;
+  input wire [KD_WORD_W-1:0] smr_in_data;
+  input wire [KD_SB_W-1:0] smr_in_sb;
+  output wire smr_out_valid;
+  output wire [KD_WORD_W-1:0] smr_out_data;
+  output wire [KD_SB_W-1:0] smr_out_sb;
+  // receive PM and client
+  input wire pmr_in_valid;
+  input wire [KD_WORD_W-1:0] pmr_in_data;
+  input wire [KD_SB_W-1:0] pmr_in_sb;
+  input wire pmr_ais_req;
+  output wire cli_valid;
+  output wire cli_sof;
+  output wire [KD_WORD_W-1:0] cli_data;
+  // defects
+  input wire lane_align;
+  input wire lof;
+  input wire lom;
+  output wire st_ais;
+  output wire st_lck;
+  output wire st_oci;
+  output wire st_sm_bdi;
+  output wire st_pm_bdi;
+  output wire [3:0] ev_sm_bip;
+  output wire [3:0] ev_sm_bei;
+  output wire [3:0] ev_pm_bip;
+  output wire [3:0] ev_pm_bei;
 
   wire [3:0] ohp_bei_local;
   reg        ohp_bdi_local;

@@ -1,19 +1,29 @@
 // BIP-8 over columns 15-3824 of each frame, kept for the two frames before the current one
 module kd_ohp_bip (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         valid,
-    input  wire [  8:0] widx,
-    input  wire [319:0] data,
-    input  wire         word_ok,
-    input  wire         restart,
-    output reg  [  7:0] bip_prev2,
-    output reg          bip_prev2_ok
+    clk,
+    rst_n,
+    valid,
+    widx,
+    data,
+    word_ok,
+    restart,
+    bip_prev2,
+    bip_prev2_ok
 );
 
   `include "kd_frame.vh"
 
-  localparam [8:0] LAST_WORD = KD_FRAME_WORDS - 1;
+  input wire clk;
+  input wire rst_n;
+  input wire valid;
+  input wire [KD_WIDX_W-1:0] widx;
+  input wire [KD_WORD_W-1:0] data;
+  input wire word_ok;
+  input wire restart;
+  output reg [7:0] bip_prev2;
+  output reg bip_prev2_ok;
+
+  localparam [KD_WIDX_W-1:0] LAST_WORD = KD_FRAME_WORDS - 1;
 
   // word position in its row
   wire row_first = (widx == 9'd0) || (widx == 9'd102) || (widx == 9'd204) || (widx == 9'd306);
@@ -56,16 +66,16 @@ module kd_ohp_bip (
   end
 
   // A frame's sum is trusted only when its words came in order from word 0.
-  reg  [7:0] acc_q;
-  reg        acc_ok_q;
-  reg  [8:0] widx_q;
-  reg  [7:0] bip_prev1;
-  reg        bip_prev1_ok;
+  reg  [          7:0] acc_q;
+  reg                  acc_ok_q;
+  reg  [KD_WIDX_W-1:0] widx_q;
+  reg  [          7:0] bip_prev1;
+  reg                  bip_prev1_ok;
 
-  wire       first = (widx == 9'd0);
-  wire       in_order = first || (widx == widx_q + 9'd1);
-  wire [7:0] acc_next = first ? word_bip : (acc_q ^ word_bip);
-  wire       acc_ok_next = (first || (acc_ok_q && !restart)) && in_order && word_ok;
+  wire                 first = (widx == 9'd0);
+  wire                 in_order = first || (widx == widx_q + 9'd1);
+  wire [          7:0] acc_next = first ? word_bip : (acc_q ^ word_bip);
+  wire                 acc_ok_next = (first || (acc_ok_q && !restart)) && in_order && word_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,36 +3,55 @@
 // frames. The client side clears the OTU overhead and FEC area, and replaces the ODU with ODU-AIS
 // for whole frames. We take that decision on word 0 from everything seen since the previous word 0.
 module kd_ohp_pmr (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         in_valid,
-    input  wire [319:0] in_data,
-    input  wire [ 69:0] in_sb,
-    input  wire         ais_req,
-    input  wire         lane_align,
-    input  wire         lof,
-    input  wire         lom,
-    output reg          cli_valid,
-    output reg          cli_sof,
-    output reg  [319:0] cli_data,
-    output reg          st_ais,
-    output reg          st_lck,
-    output reg          st_oci,
-    output wire         st_pm_bdi,
-    output reg  [  3:0] ev_pm_bip,
-    output reg  [  3:0] ev_pm_bei
+    clk,
+    rst_n,
+    in_valid,
+    in_data,
+    in_sb,
+    ais_req,
+    lane_align,
+    lof,
+    lom,
+    cli_valid,
+    cli_sof,
+    cli_data,
+    st_ais,
+    st_lck,
+    st_oci,
+    st_pm_bdi,
+    ev_pm_bip,
+    ev_pm_bei
 );
 
   `include "kd_frame.vh"
   `include "kd_word.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [KD_WORD_W-1:0] in_data;
+  input wire [KD_SB_W-1:0] in_sb;
+  input wire ais_req;
+  input wire lane_align;
+  input wire lof;
+  input wire lom;
+  output reg cli_valid;
+  output reg cli_sof;
+  output reg [KD_WORD_W-1:0] cli_data;
+  output reg st_ais;
+  output reg st_lck;
+  output reg st_oci;
+  output wire st_pm_bdi;
+  output reg [3:0] ev_pm_bip;
+  output reg [3:0] ev_pm_bei;
+
   localparam STAT_FRAMES = 3;
 
-  wire [8:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
-  wire       aligned = in_sb[KD_SB_INF] && in_sb[KD_SB_LALIGN];
+  wire [KD_WIDX_W-1:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
+  wire                 aligned = in_sb[KD_SB_INF] && in_sb[KD_SB_LALIGN];
 
-  wire [7:0] bip_prev2;
-  wire       bip_prev2_ok;
+  wire [          7:0] bip_prev2;
+  wire                 bip_prev2_ok;
 
   kd_ohp_bip u_bip (
       .clk         (clk),
@@ -145,14 +164,14 @@ module kd_ohp_pmr (
   wire row_fec = ((widx >= 9'd96) && (widx <= 9'd101)) || ((widx >= 9'd198) && (widx <= 9'd203)) ||
                  ((widx >= 9'd300) && (widx <= 9'd305)) || ((widx >= 9'd402) && (widx <= 9'd407));
 
-  localparam [39:0] BYTES_ALL = {40{1'b1}};
-  localparam [39:0] BYTES_OTU_OH = {7'b0, 7'b1111111, 26'b0};
-  localparam [39:0] BYTES_ODU_ROW1 = {14'b0, 26'h3FF_FFFF};
-  localparam [39:0] BYTES_PAY_W95 = {24'hFF_FFFF, 16'h0};
-  localparam [39:0] BYTES_FEC_W95 = {24'h0, 16'hFFFF};
+  localparam [KD_WORD_BYTES-1:0] BYTES_ALL = {40{1'b1}};
+  localparam [KD_WORD_BYTES-1:0] BYTES_OTU_OH = {7'b0, 7'b1111111, 26'b0};
+  localparam [KD_WORD_BYTES-1:0] BYTES_ODU_ROW1 = {14'b0, 26'h3FF_FFFF};
+  localparam [KD_WORD_BYTES-1:0] BYTES_PAY_W95 = {24'hFF_FFFF, 16'h0};
+  localparam [KD_WORD_BYTES-1:0] BYTES_FEC_W95 = {24'h0, 16'hFFFF};
 
-  reg [39:0] zero_mask;
-  reg [39:0] ones_mask;
+  reg [KD_WORD_BYTES-1:0] zero_mask;
+  reg [KD_WORD_BYTES-1:0] ones_mask;
   always @* begin
     if (row_fec) begin
       zero_mask = BYTES_ALL;
@@ -170,11 +189,11 @@ module kd_ohp_pmr (
   end
 
   // stage 1
-  reg         valid_s1;
-  reg         sof_s1;
-  reg [319:0] data_s1;
-  reg [ 39:0] zero_s1;
-  reg [ 39:0] ones_s1;
+  reg                     valid_s1;
+  reg                     sof_s1;
+  reg [    KD_WORD_W-1:0] data_s1;
+  reg [KD_WORD_BYTES-1:0] zero_s1;
+  reg [KD_WORD_BYTES-1:0] ones_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,8 +214,8 @@ module kd_ohp_pmr (
   end
 
   // client word
-  reg     [319:0] cli_next;
-  integer         byte_idx;
+  reg     [KD_WORD_W-1:0] cli_next;
+  integer                 byte_idx;
   always @* begin
     for (byte_idx = 0; byte_idx < 40; byte_idx = byte_idx + 1) begin
       if (zero_s1[39-byte_idx]) begin

@@ -2,28 +2,41 @@
 // the far-end BEI and BDI are read from word 0 of every frame that arrives in frame and aligned.
 // BDI is integrated over five frames. Words pass unchanged with one cycle of delay.
 module kd_ohp_smr (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         in_valid,
-    input  wire [319:0] in_data,
-    input  wire [ 69:0] in_sb,
-    output reg          out_valid,
-    output reg  [319:0] out_data,
-    output reg  [ 69:0] out_sb,
-    output reg  [  3:0] bei_local,
-    output wire         st_sm_bdi,
-    output reg  [  3:0] ev_sm_bip,
-    output reg  [  3:0] ev_sm_bei
+    clk,
+    rst_n,
+    in_valid,
+    in_data,
+    in_sb,
+    out_valid,
+    out_data,
+    out_sb,
+    bei_local,
+    st_sm_bdi,
+    ev_sm_bip,
+    ev_sm_bei
 );
 
   `include "kd_frame.vh"
   `include "kd_word.vh"
 
-  wire [8:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
-  wire       aligned = in_sb[KD_SB_INF] && in_sb[KD_SB_LALIGN];
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [KD_WORD_W-1:0] in_data;
+  input wire [KD_SB_W-1:0] in_sb;
+  output reg out_valid;
+  output reg [KD_WORD_W-1:0] out_data;
+  output reg [KD_SB_W-1:0] out_sb;
+  output reg [3:0] bei_local;
+  output wire st_sm_bdi;
+  output reg [3:0] ev_sm_bip;
+  output reg [3:0] ev_sm_bei;
 
-  wire [7:0] bip_prev2;
-  wire       bip_prev2_ok;
+  wire [KD_WIDX_W-1:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
+  wire                 aligned = in_sb[KD_SB_INF] && in_sb[KD_SB_LALIGN];
+
+  wire [          7:0] bip_prev2;
+  wire                 bip_prev2_ok;
 
   kd_ohp_bip u_bip (
       .clk         (clk),

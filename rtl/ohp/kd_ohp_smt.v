@@ -1,27 +1,39 @@
 // Transmit SM overhead. Word 0 of each frame leaves with TTI zero, the BIP-8 of the frame two
 // before it, and BEI and BDI from the receiver. GCC0, OSMC and RES are zeroed on the way.
 module kd_ohp_smt (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         inj_sm_bip,
-    input  wire [  3:0] bei,
-    input  wire         bdi,
-    input  wire         in_valid,
-    input  wire [319:0] in_data,
-    input  wire [ 69:0] in_sb,
-    output reg          out_valid,
-    output reg  [319:0] out_data,
-    output reg  [ 69:0] out_sb
+    clk,
+    rst_n,
+    inj_sm_bip,
+    bei,
+    bdi,
+    in_valid,
+    in_data,
+    in_sb,
+    out_valid,
+    out_data,
+    out_sb
 );
 
   `include "kd_frame.vh"
   `include "kd_word.vh"
 
-  wire [8:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
-  wire       frame_start = in_valid && (widx == 9'd0);
+  input wire clk;
+  input wire rst_n;
+  input wire inj_sm_bip;
+  input wire [3:0] bei;
+  input wire bdi;
+  input wire in_valid;
+  input wire [KD_WORD_W-1:0] in_data;
+  input wire [KD_SB_W-1:0] in_sb;
+  output reg out_valid;
+  output reg [KD_WORD_W-1:0] out_data;
+  output reg [KD_SB_W-1:0] out_sb;
 
-  wire [7:0] bip_prev2;
-  wire       bip_prev2_ok;
+  wire [KD_WIDX_W-1:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
+  wire                 frame_start = in_valid && (widx == 9'd0);
+
+  wire [          7:0] bip_prev2;
+  wire                 bip_prev2_ok;
 
   kd_ohp_bip u_bip (
       .clk         (clk),
@@ -48,10 +60,10 @@ module kd_ohp_smt (
   end
 
   // SM bytes
-  wire [  7:0] sm_bip = bip_prev2 ^ {8{inj_now}};
-  wire [  7:0] sm_stat = {bei, bdi, 3'b000};
+  wire [7:0] sm_bip = bip_prev2 ^ {8{inj_now}};
+  wire [7:0] sm_stat = {bei, bdi, 3'b000};
 
-  reg  [319:0] data_next;
+  reg [KD_WORD_W-1:0] data_next;
   always @* begin
     data_next = in_data;
     if (widx == 9'd0) begin
