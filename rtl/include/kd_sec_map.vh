@@ -4,7 +4,7 @@ localparam [7:0] KD_SEC_HDR_RESERVED = 8'h00;
 
 // row of a word index
 function [1:0] kd_sec_row;
-  input [8:0] word_index;
+  input [KD_WIDX_W-1:0] word_index;
   begin
     if (word_index >= 9'd306) kd_sec_row = 2'd3;
     else if (word_index >= 9'd204) kd_sec_row = 2'd2;
@@ -14,8 +14,8 @@ function [1:0] kd_sec_row;
 endfunction
 
 // payload bytes of a word, bit 39 = byte 0
-function [39:0] kd_sec_pay_mask;
-  input [6:0] rw;
+function [KD_WORD_BYTES-1:0] kd_sec_pay_mask;
+  input [KD_RIDX_W-1:0] rw;
   begin
     if (rw == 7'd0) kd_sec_pay_mask = {16'h0000, {24{1'b1}}};
     else if (rw <= 7'd94) kd_sec_pay_mask = {40{1'b1}};
@@ -28,8 +28,8 @@ endfunction
 // Even words start their blocks at byte 0, 16 and 32 on lanes 0-2, and
 // word 0 of a row uses only lanes 1 and 2, which leaves lane 0 for J0.
 // Odd words start at byte 8 and 24 on lanes 0 and 1.
-function [2:0] kd_sec_lanes;
-  input [6:0] rw;
+function [KD_AES_LANES-1:0] kd_sec_lanes;
+  input [KD_RIDX_W-1:0] rw;
   begin
     if (rw == 7'd0) kd_sec_lanes = 3'b110;
     else if (rw <= 7'd94) kd_sec_lanes = rw[0] ? 3'b011 : 3'b111;
@@ -39,9 +39,9 @@ function [2:0] kd_sec_lanes;
 endfunction
 
 // ODU-LCK bytes of a word; row 1 keeps its frame and OTU overhead
-function [39:0] kd_sec_lck_mask;
+function [KD_WORD_BYTES-1:0] kd_sec_lck_mask;
   input [1:0] row;
-  input [6:0] rw;
+  input [KD_RIDX_W-1:0] rw;
   begin
     if (rw == 7'd0) kd_sec_lck_mask = (row == 2'd0) ? {14'h0000, {26{1'b1}}} : {40{1'b1}};
     else kd_sec_lck_mask = kd_sec_pay_mask(rw);
@@ -49,8 +49,8 @@ function [39:0] kd_sec_lck_mask;
 endfunction
 
 // security overhead bytes carried by a word, bit 39 = byte 0
-function [39:0] kd_sec_soh_mask;
-  input [8:0] word_index;
+function [KD_WORD_BYTES-1:0] kd_sec_soh_mask;
+  input [KD_WIDX_W-1:0] word_index;
   begin
     case (word_index)
       9'd102:  kd_sec_soh_mask = {2'b11, 38'h0};
@@ -62,9 +62,9 @@ function [39:0] kd_sec_soh_mask;
 endfunction
 
 // place the 10 overhead bytes of a frame at their positions in a word
-function [319:0] kd_sec_soh_place;
-  input [8:0] word_index;
-  input [79:0] soh_bytes;
+function [KD_WORD_W-1:0] kd_sec_soh_place;
+  input [KD_WIDX_W-1:0] word_index;
+  input [8*KD_SOH_BYTES-1:0] soh_bytes;
   begin
     case (word_index)
       9'd102:  kd_sec_soh_place = {soh_bytes[79:64], 304'h0};
@@ -76,8 +76,8 @@ function [319:0] kd_sec_soh_place;
 endfunction
 
 // expand a byte mask to a bit mask
-function [319:0] kd_sec_bits;
-  input [39:0] bytes;
+function [KD_WORD_W-1:0] kd_sec_bits;
+  input [KD_WORD_BYTES-1:0] bytes;
   integer i;
   begin
     for (i = 0; i < 40; i = i + 1) kd_sec_bits[8*i+:8] = {8{bytes[i]}};
@@ -86,8 +86,8 @@ endfunction
 
 // Counter plus one with the two halves added side by side. The carry
 // chain of a single 64-bit add does not fit the clock after a select.
-function [63:0] kd_sec_inc64;
-  input [63:0] value;
+function [KD_CTR_W-1:0] kd_sec_inc64;
+  input [KD_CTR_W-1:0] value;
   begin
     kd_sec_inc64[31:0]  = value[31:0] + 32'd1;
     kd_sec_inc64[63:32] = (&value[31:0]) ? value[63:32] + 32'd1 : value[63:32];
@@ -96,8 +96,8 @@ endfunction
 
 // Counter compare, a above b, with the halves compared side by side
 function kd_sec_above64;
-  input [63:0] a;
-  input [63:0] b;
+  input [KD_CTR_W-1:0] a;
+  input [KD_CTR_W-1:0] b;
   begin
     kd_sec_above64 = (a[63:32] > b[63:32]) || (a[63:32] == b[63:32] && a[31:0] > b[31:0]);
   end

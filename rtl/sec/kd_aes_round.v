@@ -2,13 +2,19 @@
 module kd_aes_round #(
     parameter LAST = 0
 ) (
-    input  wire [127:0] state_in,
-    input  wire [127:0] round_key,
-    output wire [127:0] state_out
+    state_in,
+    round_key,
+    state_out
 );
 
-  wire [127:0] sub_bytes;
-  wire [127:0] shift_rows;
+  `include "kd_sec.vh"
+
+  input wire [KD_BLK_W-1:0] state_in;
+  input wire [KD_BLK_W-1:0] round_key;
+  output wire [KD_BLK_W-1:0] state_out;
+
+  wire [KD_BLK_W-1:0] sub_bytes;
+  wire [KD_BLK_W-1:0] shift_rows;
 
   function automatic [7:0] xtime;
     input [7:0] value;
@@ -44,7 +50,7 @@ module kd_aes_round #(
     if (LAST != 0) begin : g_last
       assign state_out = shift_rows ^ round_key;
     end else begin : g_middle
-      wire [127:0] mix_columns;
+      wire [KD_BLK_W-1:0] mix_columns;
       for (col = 0; col < 4; col = col + 1) begin : g_mix
         wire [7:0] b0 = shift_rows[127-32*col-:8];
         wire [7:0] b1 = shift_rows[119-32*col-:8];

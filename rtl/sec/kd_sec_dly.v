@@ -6,24 +6,37 @@
 module kd_sec_dly #(
     parameter LAG = 17
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         in_valid,
-    input  wire [319:0] in_data,
-    input  wire [ 69:0] in_sb,
-    input  wire         inj_ecc_single,
-    input  wire         inj_ecc_double,
-    input  wire         rd_valid,
-    output reg  [319:0] out_data,
-    output reg  [ 69:0] out_sb,
-    output reg          out_single,
-    output reg          out_double
+    clk,
+    rst_n,
+    in_valid,
+    in_data,
+    in_sb,
+    inj_ecc_single,
+    inj_ecc_double,
+    rd_valid,
+    out_data,
+    out_sb,
+    out_single,
+    out_double
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "kd_frame.vh"
   `include "kd_word.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [KD_WORD_W-1:0] in_data;
+  input wire [KD_SB_W-1:0] in_sb;
+  input wire inj_ecc_single;
+  input wire inj_ecc_double;
+  input wire rd_valid;
+  output reg [KD_WORD_W-1:0] out_data;
+  output reg [KD_SB_W-1:0] out_sb;
+  output reg out_single;
+  output reg out_double;
 
   localparam GROUPS = KD_WORD_W / 64;
   localparam GROUP_W = 72;

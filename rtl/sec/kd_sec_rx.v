@@ -4,56 +4,104 @@
 // ciphertext and AAD to the GHASH unit. SMFs that are not decrypted leave as
 // received, and the overhead bytes always leave as zero.
 module kd_sec_rx (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         cfg_secure,
-    input  wire [ 31:0] cfg_aid,
-    input  wire         cfg_ais_on_fail,
-    input  wire [  3:0] cfg_mismatch_limit,
-    input  wire         key_ld,
-    input  wire         key_ld_slot,
-    input  wire [ 63:0] key_ld_floor,
-    input  wire         zeroize,
-    input  wire         inj_ecc_single,
-    input  wire         inj_ecc_double,
-    input  wire         in_valid,
-    input  wire [319:0] in_data,
-    input  wire [ 69:0] in_sb,
-    output reg          out_valid,
-    output reg  [319:0] out_data,
-    output reg  [ 69:0] out_sb,
-    output reg          ais_req,
-    input  wire [  1:0] slot_ready,
-    output reg  [  2:0] aes_blk_valid,
-    output reg  [383:0] aes_blk_ctr,
-    output reg  [  2:0] aes_blk_slot,
-    input  wire [  2:0] aes_ks_valid,
-    input  wire [383:0] aes_ks,
-    output reg          ghs_in_valid,
-    output reg  [  8:0] ghs_in_widx,
-    output reg  [319:0] ghs_in_data,
-    output reg          ghs_in_start,
-    output reg          ghs_in_end,
-    output reg          ghs_in_abort,
-    output reg          ghs_in_slot,
-    output wire         ghs_aad_valid,
-    output wire [127:0] ghs_aad_data,
-    input  wire         ghs_hash_valid,
-    input  wire [127:0] ghs_hash,
-    output wire [  1:0] state,
-    output wire         slot_active,
-    output wire [ 63:0] floor0,
-    output wire [ 63:0] floor1,
-    output wire         ev_pass,
-    output wire         ev_mismatch,
-    output wire         ev_replay,
-    output wire         ev_nokey,
-    output wire         ev_lost,
-    output wire         ev_ecc_corr,
-    output wire         ev_ecc_uncorr
+    clk,
+    rst_n,
+    cfg_secure,
+    cfg_aid,
+    cfg_ais_on_fail,
+    cfg_mismatch_limit,
+    key_ld,
+    key_ld_slot,
+    key_ld_floor,
+    zeroize,
+    inj_ecc_single,
+    inj_ecc_double,
+    in_valid,
+    in_data,
+    in_sb,
+    out_valid,
+    out_data,
+    out_sb,
+    ais_req,
+    slot_ready,
+    aes_blk_valid,
+    aes_blk_ctr,
+    aes_blk_slot,
+    aes_ks_valid,
+    aes_ks,
+    ghs_in_valid,
+    ghs_in_widx,
+    ghs_in_data,
+    ghs_in_start,
+    ghs_in_end,
+    ghs_in_abort,
+    ghs_in_slot,
+    ghs_aad_valid,
+    ghs_aad_data,
+    ghs_hash_valid,
+    ghs_hash,
+    state,
+    slot_active,
+    floor0,
+    floor1,
+    ev_pass,
+    ev_mismatch,
+    ev_replay,
+    ev_nokey,
+    ev_lost,
+    ev_ecc_corr,
+    ev_ecc_uncorr
 );
 
   `include "kd_sec_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_secure;
+  input wire [KD_AID_W-1:0] cfg_aid;
+  input wire cfg_ais_on_fail;
+  input wire [3:0] cfg_mismatch_limit;
+  input wire key_ld;
+  input wire key_ld_slot;
+  input wire [KD_CTR_W-1:0] key_ld_floor;
+  input wire zeroize;
+  input wire inj_ecc_single;
+  input wire inj_ecc_double;
+  input wire in_valid;
+  input wire [KD_WORD_W-1:0] in_data;
+  input wire [KD_SB_W-1:0] in_sb;
+  output reg out_valid;
+  output reg [KD_WORD_W-1:0] out_data;
+  output reg [KD_SB_W-1:0] out_sb;
+  output reg ais_req;
+  input wire [KD_SLOTS-1:0] slot_ready;
+  output reg [KD_AES_LANES-1:0] aes_blk_valid;
+  output reg [KD_AES_LANES*KD_BLK_W-1:0] aes_blk_ctr;
+  output reg [KD_AES_LANES-1:0] aes_blk_slot;
+  input wire [KD_AES_LANES-1:0] aes_ks_valid;
+  input wire [KD_AES_LANES*KD_BLK_W-1:0] aes_ks;
+  output reg ghs_in_valid;
+  output reg [KD_WIDX_W-1:0] ghs_in_widx;
+  output reg [KD_WORD_W-1:0] ghs_in_data;
+  output reg ghs_in_start;
+  output reg ghs_in_end;
+  output reg ghs_in_abort;
+  output reg ghs_in_slot;
+  output wire ghs_aad_valid;
+  output wire [KD_BLK_W-1:0] ghs_aad_data;
+  input wire ghs_hash_valid;
+  input wire [KD_BLK_W-1:0] ghs_hash;
+  output wire [1:0] state;
+  output wire slot_active;
+  output wire [KD_CTR_W-1:0] floor0;
+  output wire [KD_CTR_W-1:0] floor1;
+  output wire ev_pass;
+  output wire ev_mismatch;
+  output wire ev_replay;
+  output wire ev_nokey;
+  output wire ev_lost;
+  output wire ev_ecc_corr;
+  output wire ev_ecc_uncorr;
 
   localparam DEPTH = KD_AES_LAT + 1;
   localparam BLK_IDX_W = 16;
@@ -74,8 +122,8 @@ module kd_sec_rx (
   reg [3:0] rx_soh_bad_acc;
   reg rx_soh_done;
   reg [3:0] rx_soh_frame;
-  reg [79:0] rx_soh;
-  reg [9:0] rx_soh_bad;
+  reg [8*KD_SOH_BYTES-1:0] rx_soh;
+  reg [KD_SOH_BYTES-1:0] rx_soh_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +154,7 @@ module kd_sec_rx (
   reg ot_ecc_smf;
   reg ot_ecc_last;
   wire rx_tag_frame1 = rx_soh_frame == KD_TAG_FRAME1[3:0];
-  wire [9:0] rx_soh_bad_all = rx_soh_bad | {{6{ot_ecc_last && rx_tag_frame1}}, 4'h0};
+  wire [KD_SOH_BYTES-1:0] rx_soh_bad_all = rx_soh_bad | {{6{ot_ecc_last && rx_tag_frame1}}, 4'h0};
 
   // association
   wire as_dec;
@@ -157,7 +205,7 @@ module kd_sec_rx (
   // counter blocks, laid out as on transmit
   reg [BLK_IDX_W-1:0] rx_blk;
   wire [BLK_IDX_W-1:0] cur_blk = as_dec_start ? KD_CTR_FIRST[BLK_IDX_W-1:0] : rx_blk;
-  wire [2:0] in_lanes = as_dec ? kd_sec_lanes(in_rw) : 3'b000;
+  wire [KD_AES_LANES-1:0] in_lanes = as_dec ? kd_sec_lanes(in_rw) : 3'b000;
   wire [1:0] in_nblk = {1'b0, in_lanes[0]} + {1'b0, in_lanes[1]} + {1'b0, in_lanes[2]};
 
   reg [BLK_IDX_W-1:0] lane_blk[0:2];
@@ -286,13 +334,13 @@ module kd_sec_rx (
   wire [3:0] ot_frame = ot_sb[KD_SB_MFAS_LSB+:4];
   wire [KD_RIDX_W-1:0] ot_rw = kd_row_word(ot_widx);
   wire ot_start = ot_widx == 9'd0 && ot_frame == 4'd0;
-  wire [2:0] ot_need = kd_sec_lanes(ot_rw) | {2'b00, ot_start};
+  wire [KD_AES_LANES-1:0] ot_need = kd_sec_lanes(ot_rw) | {2'b00, ot_start};
   wire ot_dec = ot_valid && dl_dec[DEPTH-1] && (&(aes_ks_valid | ~ot_need));
 
   reg [63:0] ot_carry;
-  wire [127:0] ks_lane0 = aes_ks[127:0];
-  wire [127:0] ks_lane1 = aes_ks[255:128];
-  wire [127:0] ks_lane2 = aes_ks[383:256];
+  wire [KD_BLK_W-1:0] ks_lane0 = aes_ks[KD_BLK_W-1:0];
+  wire [KD_BLK_W-1:0] ks_lane1 = aes_ks[255:128];
+  wire [KD_BLK_W-1:0] ks_lane2 = aes_ks[383:256];
   wire [KD_WORD_W-1:0] ot_ks_word = ot_rw[0] ? {ot_carry, ks_lane0, ks_lane1} : {ks_lane0, ks_lane1, ks_lane2[127:64]};
   wire [KD_WORD_W-1:0] ot_pay_bits = kd_sec_bits(kd_sec_pay_mask(ot_rw));
   wire [KD_WORD_W-1:0] ot_soh_bits = kd_sec_bits(kd_sec_soh_mask(ot_widx));

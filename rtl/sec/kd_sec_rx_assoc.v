@@ -4,47 +4,82 @@
 // later, when the tag is complete, it gives that SMF its verdict. The
 // decision for the next start is computed ahead into plan registers.
 module kd_sec_rx_assoc (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         cfg_secure,
-    input  wire [  3:0] cfg_mismatch_limit,
-    input  wire         key_ld,
-    input  wire         key_ld_slot,
-    input  wire [ 63:0] key_ld_floor,
-    input  wire         zeroize,
-    input  wire [  1:0] slot_ready,
-    // words at the input stage
-    input  wire         word_valid,
-    input  wire         word_good,
-    input  wire         smf_start,
-    // overhead of a frame, one cycle after its last byte
-    input  wire         soh_done,
-    input  wire [  3:0] soh_frame,
-    input  wire [ 79:0] soh,
-    input  wire [  9:0] soh_bad,
-    // hash and E(K, J0) of the SMF being authenticated
-    input  wire         hash_valid,
-    input  wire [127:0] hash,
-    input  wire         ej0_valid,
-    input  wire [127:0] ej0,
-    // decision for the word at the input stage
-    output wire         dec,
-    output wire         dec_start,
-    output wire         dec_slot,
-    output wire [ 63:0] dec_ctr,
-    output wire [  1:0] state,
-    output wire         slot_active,
-    output wire [ 63:0] floor0,
-    output wire [ 63:0] floor1,
-    output wire         fail_latched,
-    output reg          ev_pass,
-    output reg          ev_mismatch,
-    output reg          ev_replay,
-    output reg          ev_nokey,
-    output reg          ev_lost
+    clk,
+    rst_n,
+    cfg_secure,
+    cfg_mismatch_limit,
+    key_ld,
+    key_ld_slot,
+    key_ld_floor,
+    zeroize,
+    slot_ready,
+    word_valid,
+    word_good,
+    smf_start,
+    soh_done,
+    soh_frame,
+    soh,
+    soh_bad,
+    hash_valid,
+    hash,
+    ej0_valid,
+    ej0,
+    dec,
+    dec_start,
+    dec_slot,
+    dec_ctr,
+    state,
+    slot_active,
+    floor0,
+    floor1,
+    fail_latched,
+    ev_pass,
+    ev_mismatch,
+    ev_replay,
+    ev_nokey,
+    ev_lost
 );
 
   `include "kd_sec_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_secure;
+  input wire [3:0] cfg_mismatch_limit;
+  input wire key_ld;
+  input wire key_ld_slot;
+  input wire [KD_CTR_W-1:0] key_ld_floor;
+  input wire zeroize;
+  input wire [KD_SLOTS-1:0] slot_ready;
+  // words at the input stage
+  input wire word_valid;
+  input wire word_good;
+  input wire smf_start;
+  // overhead of a frame, one cycle after its last byte
+  input wire soh_done;
+  input wire [3:0] soh_frame;
+  input wire [8*KD_SOH_BYTES-1:0] soh;
+  input wire [KD_SOH_BYTES-1:0] soh_bad;
+  // hash and E(K, J0) of the SMF being authenticated
+  input wire hash_valid;
+  input wire [KD_BLK_W-1:0] hash;
+  input wire ej0_valid;
+  input wire [KD_BLK_W-1:0] ej0;
+  // decision for the word at the input stage
+  output wire dec;
+  output wire dec_start;
+  output wire dec_slot;
+  output wire [KD_CTR_W-1:0] dec_ctr;
+  output wire [1:0] state;
+  output wire slot_active;
+  output wire [KD_CTR_W-1:0] floor0;
+  output wire [KD_CTR_W-1:0] floor1;
+  output wire fail_latched;
+  output reg ev_pass;
+  output reg ev_mismatch;
+  output reg ev_replay;
+  output reg ev_nokey;
+  output reg ev_lost;
 
   localparam [1:0] ST_HUNT = 2'd0;
   localparam [1:0] ST_SYNC = 2'd1;
@@ -58,7 +93,7 @@ module kd_sec_rx_assoc (
 
   reg [1:0] as_state;
   reg [KD_CTR_W-1:0] as_floor[0:1];
-  reg [1:0] as_guard;
+  reg [KD_SLOTS-1:0] as_guard;
   reg as_fail;
   reg [3:0] as_mcount;
   reg [1:0] as_lost_cnt;
@@ -117,7 +152,7 @@ module kd_sec_rx_assoc (
   assign floor1 = as_floor[1];
   assign fail_latched = as_fail;
 
-  wire [1:0] ready = slot_ready & ~as_guard;
+  wire [KD_SLOTS-1:0] ready = slot_ready & ~as_guard;
   wire start_now = cfg_secure && smf_start;
   wire loss_now = cfg_secure && word_valid && !word_good;
 

@@ -4,51 +4,94 @@
 // frames 0-1 of the next SMF. SMFs without a header or a ready slot leave
 // as ODU-LCK, and a break ends the SMF in progress without a tag.
 module kd_sec_tx (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         cfg_secure,
-    input  wire [ 31:0] cfg_aid,
-    input  wire         cfg_slot,
-    input  wire         inj_tag,
-    input  wire         inj_ecc_single,
-    input  wire         inj_ecc_double,
-    input  wire         key_ld,
-    input  wire         key_ld_slot,
-    input  wire [ 63:0] key_ld_ctr,
-    input  wire         zeroize,
-    input  wire         in_valid,
-    input  wire [319:0] in_data,
-    input  wire [ 69:0] in_sb,
-    output reg          out_valid,
-    output reg  [319:0] out_data,
-    output reg  [ 69:0] out_sb,
-    input  wire [  1:0] slot_ready,
-    output reg  [  2:0] aes_blk_valid,
-    output reg  [383:0] aes_blk_ctr,
-    output reg  [  2:0] aes_blk_slot,
-    input  wire [  2:0] aes_ks_valid,
-    input  wire [383:0] aes_ks,
-    output reg          ghs_in_valid,
-    output reg  [  8:0] ghs_in_widx,
-    output reg  [319:0] ghs_in_data,
-    output reg          ghs_in_start,
-    output reg          ghs_in_end,
-    output reg          ghs_in_abort,
-    output reg          ghs_in_slot,
-    output wire         ghs_aad_valid,
-    output wire [127:0] ghs_aad_data,
-    input  wire         ghs_hash_valid,
-    input  wire [127:0] ghs_hash,
-    output wire         slot_active,
-    output wire [ 63:0] ctr0,
-    output wire [ 63:0] ctr1,
-    output reg          ev_smf,
-    output reg          ev_break,
-    output wire         ev_ecc_corr,
-    output wire         ev_ecc_uncorr
+    clk,
+    rst_n,
+    cfg_secure,
+    cfg_aid,
+    cfg_slot,
+    inj_tag,
+    inj_ecc_single,
+    inj_ecc_double,
+    key_ld,
+    key_ld_slot,
+    key_ld_ctr,
+    zeroize,
+    in_valid,
+    in_data,
+    in_sb,
+    out_valid,
+    out_data,
+    out_sb,
+    slot_ready,
+    aes_blk_valid,
+    aes_blk_ctr,
+    aes_blk_slot,
+    aes_ks_valid,
+    aes_ks,
+    ghs_in_valid,
+    ghs_in_widx,
+    ghs_in_data,
+    ghs_in_start,
+    ghs_in_end,
+    ghs_in_abort,
+    ghs_in_slot,
+    ghs_aad_valid,
+    ghs_aad_data,
+    ghs_hash_valid,
+    ghs_hash,
+    slot_active,
+    ctr0,
+    ctr1,
+    ev_smf,
+    ev_break,
+    ev_ecc_corr,
+    ev_ecc_uncorr
 );
 
   `include "kd_sec_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_secure;
+  input wire [KD_AID_W-1:0] cfg_aid;
+  input wire cfg_slot;
+  input wire inj_tag;
+  input wire inj_ecc_single;
+  input wire inj_ecc_double;
+  input wire key_ld;
+  input wire key_ld_slot;
+  input wire [KD_CTR_W-1:0] key_ld_ctr;
+  input wire zeroize;
+  input wire in_valid;
+  input wire [KD_WORD_W-1:0] in_data;
+  input wire [KD_SB_W-1:0] in_sb;
+  output reg out_valid;
+  output reg [KD_WORD_W-1:0] out_data;
+  output reg [KD_SB_W-1:0] out_sb;
+  input wire [KD_SLOTS-1:0] slot_ready;
+  output reg [KD_AES_LANES-1:0] aes_blk_valid;
+  output reg [KD_AES_LANES*KD_BLK_W-1:0] aes_blk_ctr;
+  output reg [KD_AES_LANES-1:0] aes_blk_slot;
+  input wire [KD_AES_LANES-1:0] aes_ks_valid;
+  input wire [KD_AES_LANES*KD_BLK_W-1:0] aes_ks;
+  output reg ghs_in_valid;
+  output reg [KD_WIDX_W-1:0] ghs_in_widx;
+  output reg [KD_WORD_W-1:0] ghs_in_data;
+  output reg ghs_in_start;
+  output reg ghs_in_end;
+  output reg ghs_in_abort;
+  output reg ghs_in_slot;
+  output wire ghs_aad_valid;
+  output wire [KD_BLK_W-1:0] ghs_aad_data;
+  input wire ghs_hash_valid;
+  input wire [KD_BLK_W-1:0] ghs_hash;
+  output wire slot_active;
+  output wire [KD_CTR_W-1:0] ctr0;
+  output wire [KD_CTR_W-1:0] ctr1;
+  output reg ev_smf;
+  output reg ev_break;
+  output wire ev_ecc_corr;
+  output wire ev_ecc_uncorr;
 
   localparam DEPTH = KD_AES_LAT + 1;
   localparam BLK_IDX_W = 16;
@@ -113,7 +156,9 @@ module kd_sec_tx (
   end
 
   // counter blocks for this word
-  wire [2:0] in_lanes = (in_valid && in_mode == MODE_ENC) ? kd_sec_lanes(in_rw) : 3'b000;
+  wire [KD_AES_LANES-1:0] in_lanes = (in_valid && in_mode == MODE_ENC) ? kd_sec_lanes(
+      in_rw
+  ) : 3'b000;
   wire in_j0 = in_valid && in_mode == MODE_ENC && in_smf_start;
   wire [1:0] in_nblk = {1'b0, in_lanes[0]} + {1'b0, in_lanes[1]} + {1'b0, in_lanes[2]};
   wire [BLK_IDX_W-1:0] blk_first = cur_blk;
@@ -273,7 +318,7 @@ module kd_sec_tx (
 
   // output stage fields
   wire ot_valid = dl_valid[DEPTH-1];
-  wire [2:0] ot_need;
+  wire [KD_AES_LANES-1:0] ot_need;
   wire ot_ks_ok = &(aes_ks_valid | ~ot_need);
 
   // A word taken in bypass that reaches the output after secure mode was
@@ -297,9 +342,9 @@ module kd_sec_tx (
 
   // keystream, with the block that straddles into the next word
   reg [63:0] ot_carry;
-  wire [127:0] ks_lane0 = aes_ks[127:0];
-  wire [127:0] ks_lane1 = aes_ks[255:128];
-  wire [127:0] ks_lane2 = aes_ks[383:256];
+  wire [KD_BLK_W-1:0] ks_lane0 = aes_ks[KD_BLK_W-1:0];
+  wire [KD_BLK_W-1:0] ks_lane1 = aes_ks[255:128];
+  wire [KD_BLK_W-1:0] ks_lane2 = aes_ks[383:256];
   wire [KD_WORD_W-1:0] ot_ks_word = ot_rw[0] ? {ot_carry, ks_lane0, ks_lane1} : {ks_lane0, ks_lane1, ks_lane2[127:64]};
   wire [KD_WORD_W-1:0] ot_pay_bits = kd_sec_bits(kd_sec_pay_mask(ot_rw));
   wire [KD_WORD_W-1:0] ot_lck_bits = kd_sec_bits(kd_sec_lck_mask(ot_row, ot_rw));
@@ -324,7 +369,7 @@ module kd_sec_tx (
 
   // security overhead of the frame at the output
   wire ot_hdr_frame = (ot_frame == KD_HDR_FRAME0[3:0]) || (ot_frame == KD_HDR_FRAME1[3:0]);
-  reg [79:0] ot_soh;
+  reg [8*KD_SOH_BYTES-1:0] ot_soh;
   always @(*) begin
     ot_soh = 80'h0;
     if (cfg_secure) begin

@@ -1,19 +1,31 @@
 // AAD blocks of one SMF, gathered from the overhead as it passes (both directions)
 module kd_sec_tx_aad (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         word_valid,
-    input  wire         smf_start,
-    input  wire [  8:0] widx,
-    input  wire [  3:0] frame,
-    input  wire [ 15:0] pm_bytes,
-    input  wire [ 15:0] opu_bytes,
-    input  wire [ 79:0] hdr,
-    output reg          aad_valid,
-    output reg  [127:0] aad_data
+    clk,
+    rst_n,
+    word_valid,
+    smf_start,
+    widx,
+    frame,
+    pm_bytes,
+    opu_bytes,
+    hdr,
+    aad_valid,
+    aad_data
 );
 
   `include "kd_sec_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire word_valid;
+  input wire smf_start;
+  input wire [KD_WIDX_W-1:0] widx;
+  input wire [3:0] frame;
+  input wire [15:0] pm_bytes;
+  input wire [15:0] opu_bytes;
+  input wire [79:0] hdr;
+  output reg aad_valid;
+  output reg [KD_BLK_W-1:0] aad_data;
 
   // bytes of this word in AAD order
   reg [ 2:0] aad_n;
@@ -38,8 +50,8 @@ module kd_sec_tx_aad (
 
   // append to a two-block window and emit the first block once full
   reg [3:0] aad_fill;
-  reg [127:0] aad_acc;
-  reg [255:0] aad_win;
+  reg [KD_BLK_W-1:0] aad_acc;
+  reg [2*KD_BLK_W-1:0] aad_win;
   reg [4:0] aad_total;
   wire [3:0] aad_fill_eff = smf_start ? 4'd0 : aad_fill;
   integer b;
