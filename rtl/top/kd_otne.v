@@ -4,41 +4,70 @@
 // the receive chain undoes each step in reverse order. Both chains are
 // fixed-delay pipelines with no backpressure, and only kd_mgt sees pclk.
 module kd_otne (
-    // datapath clock and reset
-    input  wire         clk,
-    input  wire         rst_n,
-    // management clock and reset
-    input  wire         pclk,
-    input  wire         presetn,
-    // line side, lane l in bits [16l+15:16l]
-    input  wire         line_rx_valid,
-    input  wire [319:0] line_rx_data,
-    output wire         line_tx_valid,
-    output wire [319:0] line_tx_data,
-    // client side
-    input  wire         client_tx_valid,
-    input  wire         client_tx_sof,
-    input  wire [319:0] client_tx_data,
-    output wire         client_rx_valid,
-    output wire         client_rx_sof,
-    output wire [319:0] client_rx_data,
-    // APB4
-    input  wire         psel,
-    input  wire         penable,
-    input  wire         pwrite,
-    input  wire [ 11:0] paddr,
-    input  wire [ 31:0] pwdata,
-    input  wire [  3:0] pstrb,
-    input  wire [  2:0] pprot,
-    output wire [ 31:0] prdata,
-    output wire         pready,
-    output wire         pslverr,
-    output wire         irq
+    clk,
+    rst_n,
+    pclk,
+    presetn,
+    line_rx_valid,
+    line_rx_data,
+    line_tx_valid,
+    line_tx_data,
+    client_tx_valid,
+    client_tx_sof,
+    client_tx_data,
+    client_rx_valid,
+    client_rx_sof,
+    client_rx_data,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "kd_frame.vh"
   `include "kd_word.vh"
+  `include "kd_frm.vh"
   `include "kd_sec.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // datapath clock and reset
+  input wire clk;
+  input wire rst_n;
+  // management clock and reset
+  input wire pclk;
+  input wire presetn;
+  // line side, lane l in bits [16l+15:16l]
+  input wire line_rx_valid;
+  input wire [KD_LANES*KD_LANE_W-1:0] line_rx_data;
+  output wire line_tx_valid;
+  output wire [KD_LANES*KD_LANE_W-1:0] line_tx_data;
+  // client side
+  input wire client_tx_valid;
+  input wire client_tx_sof;
+  input wire [KD_WORD_W-1:0] client_tx_data;
+  output wire client_rx_valid;
+  output wire client_rx_sof;
+  output wire [KD_WORD_W-1:0] client_rx_data;
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [11:0] paddr;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [31:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
 
   localparam PRBS_ERR_W = KD_LANES * 5;
   localparam KS_W = KD_AES_LANES * KD_BLK_W;
@@ -70,10 +99,10 @@ module kd_otne (
   wire                    cfg_tx_slot;
   wire [    KD_AID_W-1:0] cfg_tx_aid;
   wire [    KD_AID_W-1:0] cfg_rx_aid;
-  wire [            15:0] cfg_lof_set;
-  wire [            15:0] cfg_lof_clr;
-  wire [            15:0] cfg_lom_set;
-  wire [            15:0] cfg_lom_clr;
+  wire [KD_PERSIST_W-1:0] cfg_lof_set;
+  wire [KD_PERSIST_W-1:0] cfg_lof_clr;
+  wire [KD_PERSIST_W-1:0] cfg_lom_set;
+  wire [KD_PERSIST_W-1:0] cfg_lom_clr;
   wire [             3:0] cfg_mismatch_limit;
   wire                    dp_hold;
   wire                    key_ld_tx;
