@@ -2,13 +2,22 @@
 // Each received bit is predicted from the 31 received before it, so the
 // check needs no bit alignment; one line error shows as three errors.
 module kd_prbs31_chk (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        step,
-    input  wire [15:0] word,
-    output reg  [ 4:0] err_bits,
-    output reg         err_valid
+    clk,
+    rst_n,
+    step,
+    word,
+    err_bits,
+    err_valid
 );
+
+  `include "kd_frame.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire step;
+  input wire [KD_LANE_W-1:0] word;
+  output reg [4:0] err_bits;
+  output reg err_valid;
 
   reg     [30:0] hist_q;
   reg     [30:0] hist_next;
@@ -19,7 +28,7 @@ module kd_prbs31_chk (
   always @* begin
     hist_next  = hist_q;
     count_next = 5'd0;
-    for (bit_idx = 15; bit_idx >= 0; bit_idx = bit_idx - 1) begin
+    for (bit_idx = KD_LANE_W - 1; bit_idx >= 0; bit_idx = bit_idx - 1) begin
       if (word[bit_idx] != (hist_next[30] ^ hist_next[27])) begin
         count_next = count_next + 5'd1;
       end
