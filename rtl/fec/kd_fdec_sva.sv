@@ -4,23 +4,42 @@
 // synchronous use of an asynchronous reset
 /* verilator lint_off SYNCASYNCNET */
 module kd_fdec_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       step,
-    input logic       row_done,
-    input logic       bm_run,
-    input logic       chk_run,
-    input logic       rd_step,
-    input logic       rd_valid,
-    input logic       corr_active,
-    input logic [6:0] corr_rword,
-    input logic       dec_en,
-    input logic       row_ready,
-    input logic [7:0] fill,
-    input logic       out_valid,
-    input logic [7:0] ev_corr_sym,
-    input logic [3:0] ev_uncorr_cw
+    clk,
+    rst_n,
+    step,
+    row_done,
+    bm_run,
+    chk_run,
+    rd_step,
+    rd_valid,
+    corr_active,
+    corr_rword,
+    dec_en,
+    row_ready,
+    fill,
+    out_valid,
+    ev_corr_sym,
+    ev_uncorr_cw
 );
+
+  `include "kd_frame.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic step;
+  input logic row_done;
+  input logic bm_run;
+  input logic chk_run;
+  input logic rd_step;
+  input logic rd_valid;
+  input logic corr_active;
+  input logic [KD_RIDX_W-1:0] corr_rword;
+  input logic dec_en;
+  input logic row_ready;
+  input logic [7:0] fill;
+  input logic out_valid;
+  input logic [7:0] ev_corr_sym;
+  input logic [3:0] ev_uncorr_cw;
 
   // a new row never lands on the solvers or the check of the previous one
   a_row_after_solvers :

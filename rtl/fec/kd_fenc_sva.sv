@@ -4,13 +4,22 @@
 // synchronous use of an asynchronous reset
 /* verilator lint_off SYNCASYNCNET */
 module kd_fenc_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        in_valid,
-    input logic [69:0] in_sb,
-    input logic        out_valid,
-    input logic [69:0] out_sb
+    clk,
+    rst_n,
+    in_valid,
+    in_sb,
+    out_valid,
+    out_sb
 );
+
+  `include "kd_word.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_valid;
+  input logic [KD_SB_W-1:0] in_sb;
+  input logic out_valid;
+  input logic [KD_SB_W-1:0] out_sb;
 
   // fixed three-cycle pipeline, sideband untouched
   a_valid_delay :

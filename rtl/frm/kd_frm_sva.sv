@@ -4,26 +4,48 @@
 // synchronous use of an asynchronous reset
 /* verilator lint_off SYNCASYNCNET */
 module kd_frm_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       txg_in_valid,
-    input logic       txg_out_valid,
-    input logic       txg_out_sof,
-    input logic [8:0] txg_out_widx,
-    input logic       ev_sof_err,
-    input logic       ev_mfas_err,
-    input logic [1:0] txg_cand_count,
-    input logic       scr_in_valid,
-    input logic       scr_out_valid,
-    input logic       rx_in_valid,
-    input logic       rx_out_valid,
-    input logic       rx_out_sof,
-    input logic [8:0] rx_out_widx,
-    input logic       oof,
-    input logic       lof,
-    input logic       oom,
-    input logic       lom
+    clk,
+    rst_n,
+    txg_in_valid,
+    txg_out_valid,
+    txg_out_sof,
+    txg_out_widx,
+    ev_sof_err,
+    ev_mfas_err,
+    txg_cand_count,
+    scr_in_valid,
+    scr_out_valid,
+    rx_in_valid,
+    rx_out_valid,
+    rx_out_sof,
+    rx_out_widx,
+    oof,
+    lof,
+    oom,
+    lom
 );
+
+  `include "kd_frame.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic txg_in_valid;
+  input logic txg_out_valid;
+  input logic txg_out_sof;
+  input logic [KD_WIDX_W-1:0] txg_out_widx;
+  input logic ev_sof_err;
+  input logic ev_mfas_err;
+  input logic [1:0] txg_cand_count;
+  input logic scr_in_valid;
+  input logic scr_out_valid;
+  input logic rx_in_valid;
+  input logic rx_out_valid;
+  input logic rx_out_sof;
+  input logic [KD_WIDX_W-1:0] rx_out_widx;
+  input logic oof;
+  input logic lof;
+  input logic oom;
+  input logic lom;
 
   // cycles since reset release; words that entered during reset are dropped
   logic [1:0] settle_q;

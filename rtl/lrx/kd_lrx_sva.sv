@@ -4,30 +4,51 @@
 // synchronous use of an asynchronous reset
 /* verilator lint_off SYNCASYNCNET */
 module kd_lrx_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         in_valid,
-    input logic         out_valid,
-    input logic [319:0] out_data,
-    input logic         out_sof,
-    input logic [  8:0] out_widx,
-    input logic [  7:0] out_fnum,
-    input logic         out_lalign,
-    input logic [ 19:0] lane_lock,
-    input logic         lane_align,
-    input logic [ 39:0] lane_state,
-    input logic [ 99:0] lane_id,
-    input logic [339:0] lane_offset,
-    input logic [ 16:0] read_offset,
-    input logic [ 19:0] lane_hit,
-    input logic [ 19:0] lane_miss,
-    input logic [ 19:0] commit,
-    input logic         commit_relock,
-    input logic         ev_skew_err
+    clk,
+    rst_n,
+    in_valid,
+    out_valid,
+    out_data,
+    out_sof,
+    out_widx,
+    out_fnum,
+    out_lalign,
+    lane_lock,
+    lane_align,
+    lane_state,
+    lane_id,
+    lane_offset,
+    read_offset,
+    lane_hit,
+    lane_miss,
+    commit,
+    commit_relock,
+    ev_skew_err
 );
 
   `include "kd_frame.vh"
   `include "kd_lrx.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_valid;
+  input logic out_valid;
+  input logic [KD_WORD_W-1:0] out_data;
+  input logic out_sof;
+  input logic [KD_WIDX_W-1:0] out_widx;
+  input logic [LRX_FRAME_W-1:0] out_fnum;
+  input logic out_lalign;
+  input logic [KD_LANES-1:0] lane_lock;
+  input logic lane_align;
+  input logic [2*KD_LANES-1:0] lane_state;
+  input logic [KD_LANES*KD_LANE_ID_W-1:0] lane_id;
+  input logic [KD_LANES*LRX_POS_W-1:0] lane_offset;
+  input logic [LRX_POS_W-1:0] read_offset;
+  input logic [KD_LANES-1:0] lane_hit;
+  input logic [KD_LANES-1:0] lane_miss;
+  input logic [KD_LANES-1:0] commit;
+  input logic commit_relock;
+  input logic ev_skew_err;
 
   localparam DELAY = 6;
 
@@ -77,13 +98,13 @@ module kd_lrx_sva (
   // Cuts as the specification defines them, from the lanes' own FAS hits
   // and misses, the lanes whose lock is older than the last cut, and
   // whether the line looks alive to a provisional lane.
-  logic [19:0] lock_before_cut;
-  logic [19:0] relocked_in_run;
-  logic [ 1:0] miss_run;
-  logic        cut_seen;
-  logic        cut_q;
-  logic        old_found;
-  wire  [19:0] miss_counted = lane_miss & ~lock_before_cut;
+  logic [KD_LANES-1:0] lock_before_cut;
+  logic [KD_LANES-1:0] relocked_in_run;
+  logic [         1:0] miss_run;
+  logic                cut_seen;
+  logic                cut_q;
+  logic                old_found;
+  wire  [KD_LANES-1:0] miss_counted = lane_miss & ~lock_before_cut;
 
   assign cut_seen = (miss_counted != '0) && (lane_hit == '0) && (miss_run == 2'd1);
 

@@ -4,16 +4,28 @@
 // synchronous use of an asynchronous reset
 /* verilator lint_off SYNCASYNCNET */
 module kd_ltx_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       in_valid,
-    input logic [8:0] in_widx,
-    input logic       in_sof,
-    input logic [7:0] llm,
-    input logic [4:0] rot,
-    input logic       primed,
-    input logic       out_valid
+    clk,
+    rst_n,
+    in_valid,
+    in_widx,
+    in_sof,
+    llm,
+    rot,
+    primed,
+    out_valid
 );
+
+  `include "kd_frame.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_valid;
+  input logic [KD_WIDX_W-1:0] in_widx;
+  input logic in_sof;
+  input logic [KD_LLM_W-1:0] llm;
+  input logic [KD_LANE_ID_W-1:0] rot;
+  input logic primed;
+  input logic out_valid;
 
   // grid from the scrambler
   reg [2:0] slot_q;

@@ -6,20 +6,36 @@ module kd_aes_sva #(
     parameter LANES = 3,
     parameter LAT   = 16
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 zeroize,
-    input logic                 key_ld,
-    input logic                 key_ld_slot,
-    input logic                 busy,
-    input logic [          1:0] slot_ready,
-    input logic [    LANES-1:0] blk_valid,
-    input logic [    LANES-1:0] ks_valid,
-    input logic [LANES*128-1:0] ks,
-    input logic                 hkey_valid,
-    input logic                 hkey_slot,
-    input logic [        127:0] hkey
+    clk,
+    rst_n,
+    zeroize,
+    key_ld,
+    key_ld_slot,
+    busy,
+    slot_ready,
+    blk_valid,
+    ks_valid,
+    ks,
+    hkey_valid,
+    hkey_slot,
+    hkey
 );
+
+  `include "kd_sec.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic zeroize;
+  input logic key_ld;
+  input logic key_ld_slot;
+  input logic busy;
+  input logic [KD_SLOTS-1:0] slot_ready;
+  input logic [LANES-1:0] blk_valid;
+  input logic [LANES-1:0] ks_valid;
+  input logic [LANES*KD_BLK_W-1:0] ks;
+  input logic hkey_valid;
+  input logic hkey_slot;
+  input logic [KD_BLK_W-1:0] hkey;
 
   // keystream only for a block that entered LAT cycles before
   logic [LANES-1:0] entered[LAT];

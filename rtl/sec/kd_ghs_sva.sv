@@ -14,28 +14,53 @@ module kd_ghs_sva #(
     parameter START_GAP = 7,
     parameter LOOP = 5
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   zeroize,
-    input logic                   hkey_valid,
-    input logic                   hkey_slot,
-    input logic                   in_valid,
-    input logic [            8:0] in_widx,
-    input logic                   in_start,
-    input logic                   in_end,
-    input logic                   ghs_open,
-    input logic                   aad_valid,
-    input logic                   ghs_valid_s1,
-    input logic [            1:0] ghs_count_s1,
-    input logic                   ghs_merge_load,
-    input logic                   ghs_end_s2,
-    input logic [           13:0] next_index,
-    input logic [            3:0] ghs_merge_step,
-    input logic                   ghs_merge_slot,
-    input logic [      LANES-1:0] ghs_mul_valid,
-    input logic [LANES*TAG_W-1:0] ghs_mul_tag,
-    input logic                   hash_valid
+    clk,
+    rst_n,
+    zeroize,
+    hkey_valid,
+    hkey_slot,
+    in_valid,
+    in_widx,
+    in_start,
+    in_end,
+    ghs_open,
+    aad_valid,
+    ghs_valid_s1,
+    ghs_count_s1,
+    ghs_merge_load,
+    ghs_end_s2,
+    next_index,
+    ghs_merge_step,
+    ghs_merge_slot,
+    ghs_mul_valid,
+    ghs_mul_tag,
+    hash_valid
 );
+
+  `include "kd_frame.vh"
+  `include "kd_aes.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic zeroize;
+  input logic hkey_valid;
+  input logic hkey_slot;
+  input logic in_valid;
+  input logic [KD_WIDX_W-1:0] in_widx;
+  input logic in_start;
+  input logic in_end;
+  input logic ghs_open;
+  input logic aad_valid;
+  input logic ghs_valid_s1;
+  input logic [1:0] ghs_count_s1;
+  input logic ghs_merge_load;
+  input logic ghs_end_s2;
+  input logic [KD_GHS_INDEX_W-1:0] next_index;
+  input logic [3:0] ghs_merge_step;
+  input logic ghs_merge_slot;
+  input logic [LANES-1:0] ghs_mul_valid;
+  input logic [LANES*TAG_W-1:0] ghs_mul_tag;
+  input logic hash_valid;
 
   // SMF framing from the caller
   a_start_at_word0 :

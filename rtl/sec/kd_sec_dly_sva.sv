@@ -2,17 +2,31 @@
 module kd_sec_dly_sva #(
     parameter int LAG = 17
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         in_valid,
-    input logic [319:0] in_data,
-    input logic [ 69:0] in_sb,
-    input logic         rd_valid,
-    input logic [319:0] out_data,
-    input logic [ 69:0] out_sb,
-    input logic         out_single,
-    input logic         out_double
+    clk,
+    rst_n,
+    in_valid,
+    in_data,
+    in_sb,
+    rd_valid,
+    out_data,
+    out_sb,
+    out_single,
+    out_double
 );
+
+  `include "kd_frame.vh"
+  `include "kd_word.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_valid;
+  input logic [KD_WORD_W-1:0] in_data;
+  input logic [KD_SB_W-1:0] in_sb;
+  input logic rd_valid;
+  input logic [KD_WORD_W-1:0] out_data;
+  input logic [KD_SB_W-1:0] out_sb;
+  input logic out_single;
+  input logic out_double;
 
   // the read stage sees a word only after every stage behind it has been filled since reset
   int warm;

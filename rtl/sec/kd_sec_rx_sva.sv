@@ -1,18 +1,33 @@
 // Checks on the receive association controller
 module kd_sec_rx_assoc_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        dec_start,
-    input logic        dec_slot,
-    input logic [63:0] dec_ctr,
-    input logic [63:0] floor0,
-    input logic [63:0] floor1,
-    input logic [ 1:0] ready,
-    input logic        ev_pass,
-    input logic        ev_mismatch,
-    input logic        ev_replay,
-    input logic        ev_nokey
+    clk,
+    rst_n,
+    dec_start,
+    dec_slot,
+    dec_ctr,
+    floor0,
+    floor1,
+    ready,
+    ev_pass,
+    ev_mismatch,
+    ev_replay,
+    ev_nokey
 );
+
+  `include "kd_sec.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic dec_start;
+  input logic dec_slot;
+  input logic [KD_CTR_W-1:0] dec_ctr;
+  input logic [KD_CTR_W-1:0] floor0;
+  input logic [KD_CTR_W-1:0] floor1;
+  input logic [KD_SLOTS-1:0] ready;
+  input logic ev_pass;
+  input logic ev_mismatch;
+  input logic ev_replay;
+  input logic ev_nokey;
 
   // decryption starts only above the floor of a ready slot
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,22 +1,44 @@
 // Checks on the transmit association controller
 module kd_sec_tx_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         cfg_secure,
-    input logic         key_ld,
-    input logic         key_ld_slot,
-    input logic         zeroize,
-    input logic [  2:0] aes_blk_valid,
-    input logic [383:0] aes_blk_ctr,
-    input logic [  2:0] aes_blk_slot,
-    input logic         ot_valid,
-    input logic [  1:0] ot_mode,
-    input logic         ot_ks_ok,
-    input logic [ 69:0] ot_sb,
-    input logic         out_valid,
-    input logic [319:0] out_data,
-    input logic [ 69:0] out_sb
+    clk,
+    rst_n,
+    cfg_secure,
+    key_ld,
+    key_ld_slot,
+    zeroize,
+    aes_blk_valid,
+    aes_blk_ctr,
+    aes_blk_slot,
+    ot_valid,
+    ot_mode,
+    ot_ks_ok,
+    ot_sb,
+    out_valid,
+    out_data,
+    out_sb
 );
+
+  `include "kd_frame.vh"
+  `include "kd_word.vh"
+  `include "kd_sec.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic cfg_secure;
+  input logic key_ld;
+  input logic key_ld_slot;
+  input logic zeroize;
+  input logic [KD_AES_LANES-1:0] aes_blk_valid;
+  input logic [KD_AES_LANES*KD_BLK_W-1:0] aes_blk_ctr;
+  input logic [KD_AES_LANES-1:0] aes_blk_slot;
+  input logic ot_valid;
+  input logic [1:0] ot_mode;
+  input logic ot_ks_ok;
+  input logic [KD_SB_W-1:0] ot_sb;
+  input logic out_valid;
+  input logic [KD_WORD_W-1:0] out_data;
+  input logic [KD_SB_W-1:0] out_sb;
+
   localparam logic [1:0] MODE_ENC = 2'd1;
   localparam logic [1:0] MODE_LCK = 2'd2;
   localparam int SB_WIDX = 1;
@@ -67,7 +89,7 @@ module kd_sec_tx_sva (
   else $error("payload word would leave the transmitter in clear");
 
   // LCK words carry 55 over their payload
-  function automatic logic payload_lck(logic [319:0] d, logic [8:0] widx);
+  function automatic logic payload_lck(logic [KD_WORD_W-1:0] d, logic [KD_WIDX_W-1:0] widx);
     int rw;
     rw = widx % 102;
     for (int b = 0; b < 40; b++) begin
