@@ -25,6 +25,7 @@ module kd_ohp_pmr (
 
   `include "kd_frame.vh"
   `include "kd_word.vh"
+  `include "kd_ohp.vh"
 
   input wire clk;
   input wire rst_n;
@@ -42,15 +43,15 @@ module kd_ohp_pmr (
   output reg st_lck;
   output reg st_oci;
   output wire st_pm_bdi;
-  output reg [3:0] ev_pm_bip;
-  output reg [3:0] ev_pm_bei;
+  output reg [KD_BEI_W-1:0] ev_pm_bip;
+  output reg [KD_BEI_W-1:0] ev_pm_bei;
 
   localparam STAT_FRAMES = 3;
 
   wire [KD_WIDX_W-1:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire                 aligned = in_sb[KD_SB_INF] && in_sb[KD_SB_LALIGN];
 
-  wire [          7:0] bip_prev2;
+  wire [ KD_BIP_W-1:0] bip_prev2;
   wire                 bip_prev2_ok;
 
   kd_ohp_bip u_bip (
@@ -66,22 +67,15 @@ module kd_ohp_pmr (
   );
 
   // PM checks on word 204
-  wire          check = in_valid && (widx == KD_PM_WORD) && aligned;
-  wire    [7:0] pm_bip = in_data[319-8*KD_PM_BIP_BYTE-:8];
-  wire    [7:0] pm_stat = in_data[319-8*KD_PM_STAT_BYTE-:8];
-  wire    [7:0] bip_diff = pm_bip ^ bip_prev2;
-  wire    [3:0] far_bei = (pm_stat[7:4] > 4'd8) ? 4'd0 : pm_stat[7:4];
-  wire          maintenance = st_ais || st_lck || st_oci;
-  wire          count_ok = check && !maintenance && !in_sb[KD_SB_BREAK];
+  wire                check = in_valid && (widx == KD_PM_WORD) && aligned;
+  wire [KD_BIP_W-1:0] pm_bip = in_data[319-8*KD_PM_BIP_BYTE-:8];
+  wire [         7:0] pm_stat = in_data[319-8*KD_PM_STAT_BYTE-:8];
+  wire [KD_BIP_W-1:0] bip_diff = pm_bip ^ bip_prev2;
+  wire [KD_BEI_W-1:0] far_bei = kd_bei_count(pm_stat[7:4]);
+  wire                maintenance = st_ais || st_lck || st_oci;
+  wire                count_ok = check && !maintenance && !in_sb[KD_SB_BREAK];
 
-  reg     [3:0] violations;
-  integer       bit_idx;
-  always @* begin
-    violations = 4'd0;
-    for (bit_idx = 0; bit_idx < 8; bit_idx = bit_idx + 1) begin
-      violations = violations + {3'd0, bip_diff[bit_idx]};
-    end
-  end
+  wire [KD_BEI_W-1:0] violations = kd_bip_violations(bip_diff);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -18,6 +18,7 @@ module kd_ohp_smr (
 
   `include "kd_frame.vh"
   `include "kd_word.vh"
+  `include "kd_ohp.vh"
 
   input wire clk;
   input wire rst_n;
@@ -27,15 +28,15 @@ module kd_ohp_smr (
   output reg out_valid;
   output reg [KD_WORD_W-1:0] out_data;
   output reg [KD_SB_W-1:0] out_sb;
-  output reg [3:0] bei_local;
+  output reg [KD_BEI_W-1:0] bei_local;
   output wire st_sm_bdi;
-  output reg [3:0] ev_sm_bip;
-  output reg [3:0] ev_sm_bei;
+  output reg [KD_BEI_W-1:0] ev_sm_bip;
+  output reg [KD_BEI_W-1:0] ev_sm_bei;
 
   wire [KD_WIDX_W-1:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire                 aligned = in_sb[KD_SB_INF] && in_sb[KD_SB_LALIGN];
 
-  wire [          7:0] bip_prev2;
+  wire [ KD_BIP_W-1:0] bip_prev2;
   wire                 bip_prev2_ok;
 
   kd_ohp_bip u_bip (
@@ -51,23 +52,16 @@ module kd_ohp_smr (
   );
 
   // checks on word 0
-  wire          check = in_valid && (widx == 9'd0) && aligned;
-  wire    [7:0] sm_bip = in_data[319-8*KD_SM_BIP_BYTE-:8];
-  wire    [3:0] sm_bei = in_data[319-8*KD_SM_STAT_BYTE-:4];
-  wire          sm_bdi = in_data[319-8*KD_SM_STAT_BYTE-4];
-  wire    [7:0] bip_diff = sm_bip ^ bip_prev2;
-  wire    [3:0] far_bei = (sm_bei > 4'd8) ? 4'd0 : sm_bei;
+  wire                check = in_valid && (widx == 9'd0) && aligned;
+  wire [KD_BIP_W-1:0] sm_bip = in_data[319-8*KD_SM_BIP_BYTE-:8];
+  wire [KD_BEI_W-1:0] sm_bei = in_data[319-8*KD_SM_STAT_BYTE-:4];
+  wire                sm_bdi = in_data[319-8*KD_SM_STAT_BYTE-4];
+  wire [KD_BIP_W-1:0] bip_diff = sm_bip ^ bip_prev2;
+  wire [KD_BEI_W-1:0] far_bei = kd_bei_count(sm_bei);
 
-  reg     [3:0] violations;
-  integer       bit_idx;
-  always @* begin
-    violations = 4'd0;
-    for (bit_idx = 0; bit_idx < 8; bit_idx = bit_idx + 1) begin
-      violations = violations + {3'd0, bip_diff[bit_idx]};
-    end
-  end
+  wire [KD_BEI_W-1:0] violations = kd_bip_violations(bip_diff);
 
-  wire bip_usable = check && bip_prev2_ok && !in_sb[KD_SB_BREAK];
+  wire                bip_usable = check && bip_prev2_ok && !in_sb[KD_SB_BREAK];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
