@@ -13,6 +13,28 @@ function [1:0] kd_sec_row;
   end
 endfunction
 
+// keystream of a word: an even word takes lanes 0 and 1 and the upper half of lane 2, an odd
+// word the half block carried over from the word before and then lanes 0 and 1
+function [KD_WORD_W-1:0] kd_sec_ks_word;
+  input ks_odd;
+  input [KD_BLK_W/2-1:0] ks_carry;
+  // the lower half of lane 2 is the next carry, which the caller keeps
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [KD_AES_LANES*KD_BLK_W-1:0] ks_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  begin
+    if (ks_odd) begin
+      kd_sec_ks_word = {ks_carry, ks_lanes[0+:KD_BLK_W], ks_lanes[KD_BLK_W+:KD_BLK_W]};
+    end else begin
+      kd_sec_ks_word = {
+        ks_lanes[0+:KD_BLK_W],
+        ks_lanes[KD_BLK_W+:KD_BLK_W],
+        ks_lanes[2*KD_BLK_W+KD_BLK_W/2+:KD_BLK_W/2]
+      };
+    end
+  end
+endfunction
+
 // payload bytes of a word, bit 39 = byte 0
 function [KD_WORD_BYTES-1:0] kd_sec_pay_mask;
   input [KD_RIDX_W-1:0] rw;

@@ -337,11 +337,10 @@ module kd_sec_rx (
   wire [KD_AES_LANES-1:0] ot_need = kd_sec_lanes(ot_rw) | {2'b00, ot_start};
   wire ot_dec = ot_valid && dl_dec[DEPTH-1] && (&(aes_ks_valid | ~ot_need));
 
-  reg [63:0] ot_carry;
+  reg [KD_BLK_W/2-1:0] ot_carry;
   wire [KD_BLK_W-1:0] ks_lane0 = aes_ks[KD_BLK_W-1:0];
-  wire [KD_BLK_W-1:0] ks_lane1 = aes_ks[255:128];
-  wire [KD_BLK_W-1:0] ks_lane2 = aes_ks[383:256];
-  wire [KD_WORD_W-1:0] ot_ks_word = ot_rw[0] ? {ot_carry, ks_lane0, ks_lane1} : {ks_lane0, ks_lane1, ks_lane2[127:64]};
+  wire [KD_BLK_W/2-1:0] ks_carry_next = aes_ks[2*KD_BLK_W+:KD_BLK_W/2];
+  wire [KD_WORD_W-1:0] ot_ks_word = kd_sec_ks_word(ot_rw[0], ot_carry, aes_ks);
   wire [KD_WORD_W-1:0] ot_pay_bits = kd_sec_bits(kd_sec_pay_mask(ot_rw));
   wire [KD_WORD_W-1:0] ot_soh_bits = kd_sec_bits(kd_sec_soh_mask(ot_widx));
   wire [KD_WORD_W-1:0] ot_ais_bits = kd_sec_bits(kd_sec_lck_mask(kd_sec_row(ot_widx), ot_rw));
@@ -373,7 +372,7 @@ module kd_sec_rx (
       out_valid <= 1'b0;
       ais_req <= 1'b0;
     end else begin
-      if (ot_dec && !ot_rw[0]) ot_carry <= ks_lane2[63:0];
+      if (ot_dec && !ot_rw[0]) ot_carry <= ks_carry_next;
       ot_ej0_valid <= ot_dec && ot_start;
       out_valid <= ot_valid;
 

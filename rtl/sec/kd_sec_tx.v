@@ -341,18 +341,17 @@ module kd_sec_tx (
   wire ot_enc = ot_valid && ot_mode == MODE_ENC;
 
   // keystream, with the block that straddles into the next word
-  reg [63:0] ot_carry;
+  reg [KD_BLK_W/2-1:0] ot_carry;
   wire [KD_BLK_W-1:0] ks_lane0 = aes_ks[KD_BLK_W-1:0];
-  wire [KD_BLK_W-1:0] ks_lane1 = aes_ks[255:128];
-  wire [KD_BLK_W-1:0] ks_lane2 = aes_ks[383:256];
-  wire [KD_WORD_W-1:0] ot_ks_word = ot_rw[0] ? {ot_carry, ks_lane0, ks_lane1} : {ks_lane0, ks_lane1, ks_lane2[127:64]};
+  wire [KD_BLK_W/2-1:0] ks_carry_next = aes_ks[2*KD_BLK_W+:KD_BLK_W/2];
+  wire [KD_WORD_W-1:0] ot_ks_word = kd_sec_ks_word(ot_rw[0], ot_carry, aes_ks);
   wire [KD_WORD_W-1:0] ot_pay_bits = kd_sec_bits(kd_sec_pay_mask(ot_rw));
   wire [KD_WORD_W-1:0] ot_lck_bits = kd_sec_bits(kd_sec_lck_mask(ot_row, ot_rw));
   wire [KD_WORD_W-1:0] ot_soh_bits = kd_sec_bits(kd_sec_soh_mask(ot_widx));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ot_carry <= 64'h0;
-    else if (ot_valid && ot_mode_ks == MODE_ENC && !ot_rw[0]) ot_carry <= ks_lane2[63:0];
+    else if (ot_valid && ot_mode_ks == MODE_ENC && !ot_rw[0]) ot_carry <= ks_carry_next;
   end
 
   // tag state
