@@ -67,8 +67,8 @@ module kd_fdec_corr (
   genvar cw_gen;
   generate
     for (cw_gen = 0; cw_gen < CW; cw_gen = cw_gen + 1) begin : g_cw
-      localparam COUNT_EVEN = (cw_gen < 8) ? 3 : 2;
-      localparam COUNT_ODD = (cw_gen >= 8) ? 3 : 2;
+      localparam COUNT_EVEN = kd_cw_count(cw_gen, 0);
+      localparam COUNT_ODD = kd_cw_count(cw_gen, 1);
 
       reg     [  LAM_W-1:0] lam_reg;
       reg     [OMEGA_W-1:0] omega_reg;

@@ -40,10 +40,10 @@ module kd_fdec_synd (
   generate
     for (cw_gen = 0; cw_gen < CW; cw_gen = cw_gen + 1) begin : g_cw
       // bytes of this codeword in an even and an odd word
-      localparam FIRST_EVEN = cw_gen;
-      localparam COUNT_EVEN = (cw_gen < 8) ? 3 : 2;
-      localparam FIRST_ODD = (cw_gen >= 8) ? cw_gen - 8 : cw_gen + 8;
-      localparam COUNT_ODD = (cw_gen >= 8) ? 3 : 2;
+      localparam FIRST_EVEN = kd_cw_first(cw_gen, 0);
+      localparam COUNT_EVEN = kd_cw_count(cw_gen, 0);
+      localparam FIRST_ODD = kd_cw_first(cw_gen, 1);
+      localparam COUNT_ODD = kd_cw_count(cw_gen, 1);
 
       for (syn_gen = 0; syn_gen < NSYN; syn_gen = syn_gen + 1) begin : g_syn
         reg     [SYM_W-1:0] acc;

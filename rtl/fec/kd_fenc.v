@@ -113,10 +113,10 @@ module kd_fenc (
   generate
     for (cw_gen = 0; cw_gen < CW; cw_gen = cw_gen + 1) begin : g_cw
       // symbols of this codeword in a word, highest degree first
-      localparam FIRST_EVEN = cw_gen;
-      localparam COUNT_EVEN = (cw_gen < 8) ? 3 : 2;
-      localparam FIRST_ODD = (cw_gen >= 8) ? cw_gen - 8 : cw_gen + 8;
-      localparam COUNT_ODD = (cw_gen >= 8) ? 3 : 2;
+      localparam FIRST_EVEN = kd_cw_first(cw_gen, 0);
+      localparam COUNT_EVEN = kd_cw_count(cw_gen, 0);
+      localparam FIRST_ODD = kd_cw_first(cw_gen, 1);
+      localparam COUNT_ODD = kd_cw_count(cw_gen, 1);
 
       wire [1:0] sym_count = (cw_gen < 8) ? fenc_count_low_s1 : fenc_count_high_s1;
 

@@ -105,3 +105,25 @@ function [KD_RIDX_W-1:0] kd_row_word;
     end
   end
 endfunction
+
+// Codeword cw_index starts at byte cw_index of an even row word, and eight bytes later or earlier
+// in an odd one, whichever stays below 16. From there it takes every sixteenth byte, three or two
+// in a word.
+function integer kd_cw_first;
+  input integer cw_index;
+  input integer odd_word;
+  begin
+    if (odd_word == 0) kd_cw_first = cw_index;
+    else if (cw_index >= KD_RS_CW_PER_ROW / 2) kd_cw_first = cw_index - KD_RS_CW_PER_ROW / 2;
+    else kd_cw_first = cw_index + KD_RS_CW_PER_ROW / 2;
+  end
+endfunction
+
+function integer kd_cw_count;
+  input integer cw_index;
+  input integer odd_word;
+  begin
+    if ((odd_word == 0) == (cw_index < KD_RS_CW_PER_ROW / 2)) kd_cw_count = 3;
+    else kd_cw_count = 2;
+  end
+endfunction
