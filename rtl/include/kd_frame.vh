@@ -16,6 +16,8 @@ localparam KD_ROW_WORDS = 102;
 localparam KD_FRAME_WORDS = 408;
 localparam KD_WIDX_W = 9;
 localparam KD_RIDX_W = 7;
+localparam KD_ROW2_FIRST = 2 * KD_ROW_WORDS;
+localparam KD_ROW3_FIRST = 3 * KD_ROW_WORDS;
 
 // multilane distribution
 localparam KD_LLM_MOD = 240;
@@ -86,3 +88,42 @@ localparam [7:0] KD_LCK_BYTE = 8'h55;
 localparam [7:0] KD_OCI_BYTE = 8'h66;
 localparam [7:0] KD_AIS_BYTE = 8'hFF;
 /* verilator lint_on UNUSEDPARAM */
+
+// word position within its row
+// The result is below 128, so the low bits of each difference are enough.
+function [KD_RIDX_W-1:0] kd_row_word;
+  input [KD_WIDX_W-1:0] frame_widx;
+  begin
+    if (frame_widx >= KD_ROW3_FIRST) begin
+      kd_row_word = frame_widx[KD_RIDX_W-1:0] - KD_ROW3_FIRST[KD_RIDX_W-1:0];
+    end else if (frame_widx >= KD_ROW2_FIRST) begin
+      kd_row_word = frame_widx[KD_RIDX_W-1:0] - KD_ROW2_FIRST[KD_RIDX_W-1:0];
+    end else if (frame_widx >= KD_ROW_WORDS) begin
+      kd_row_word = frame_widx[KD_RIDX_W-1:0] - KD_ROW_WORDS[KD_RIDX_W-1:0];
+    end else begin
+      kd_row_word = frame_widx[KD_RIDX_W-1:0];
+    end
+  end
+endfunction
+
+// Codeword cw_index starts at byte cw_index of an even row word, and eight bytes later or earlier
+// in an odd one, whichever stays below 16. From there it takes every sixteenth byte, three or two
+// in a word.
+function integer kd_cw_first;
+  input integer cw_index;
+  input integer odd_word;
+  begin
+    if (odd_word == 0) kd_cw_first = cw_index;
+    else if (cw_index >= KD_RS_CW_PER_ROW / 2) kd_cw_first = cw_index - KD_RS_CW_PER_ROW / 2;
+    else kd_cw_first = cw_index + KD_RS_CW_PER_ROW / 2;
+  end
+endfunction
+
+function integer kd_cw_count;
+  input integer cw_index;
+  input integer odd_word;
+  begin
+    if ((odd_word == 0) == (cw_index < KD_RS_CW_PER_ROW / 2)) kd_cw_count = 3;
+    else kd_cw_count = 2;
+  end
+endfunction
