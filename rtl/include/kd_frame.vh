@@ -7,6 +7,7 @@ localparam KD_WORD_BYTES = 40;
 localparam KD_WORD_W = 320;
 localparam KD_LANES = 20;
 localparam KD_LANE_W = 16;
+localparam KD_PRBS_ERR_W = 5;
 localparam KD_LANE_ID_W = 5;
 
 // frame grid

@@ -33,7 +33,7 @@ module kd_lrx (
 
   localparam LANES = KD_LANES;
   localparam ADDR_W = KD_DESKEW_ADDR_W;
-  localparam PRBS_ERR_W = 5;
+  localparam PRBS_ERR_W = KD_PRBS_ERR_W;
 
   input wire clk;
   input wire rst_n;

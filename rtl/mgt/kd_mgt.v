@@ -103,6 +103,8 @@ module kd_mgt (
 );
 
   `include "kd_regs.vh"
+  `include "kd_frame.vh"
+  `include "kd_sec.vh"
 
   input wire clk;
   input wire rst_n;
@@ -129,8 +131,8 @@ module kd_mgt (
   output wire cfg_lpbk_ne;
   output wire cfg_lpbk_fe;
   output wire cfg_tx_slot;
-  output wire [31:0] cfg_tx_aid;
-  output wire [31:0] cfg_rx_aid;
+  output wire [KD_AID_W-1:0] cfg_tx_aid;
+  output wire [KD_AID_W-1:0] cfg_rx_aid;
   output wire [15:0] cfg_lof_set;
   output wire [15:0] cfg_lof_clr;
   output wire [15:0] cfg_lom_set;
@@ -141,8 +143,8 @@ module kd_mgt (
   output wire key_ld_tx;
   output wire key_ld_rx;
   output wire key_ld_slot;
-  output wire [255:0] key_ld_key;
-  output wire [63:0] key_ld_ctr;
+  output wire [KD_KEY_W-1:0] key_ld_key;
+  output wire [KD_CTR_W-1:0] key_ld_ctr;
   output wire zeroize;
   output wire inj_sm_bip;
   output wire inj_fec_sym;
@@ -156,7 +158,7 @@ module kd_mgt (
   output wire inj_srx_ecc_single;
   output wire inj_srx_ecc_double;
   // status
-  input wire [19:0] st_lane_lock;
+  input wire [KD_LANES-1:0] st_lane_lock;
   input wire st_lane_align;
   input wire st_oof;
   input wire st_lof;
@@ -174,10 +176,10 @@ module kd_mgt (
   input wire [1:0] st_rx_slot_ready;
   input wire st_tx_key_busy;
   input wire st_rx_key_busy;
-  input wire [63:0] val_tx_ctr0;
-  input wire [63:0] val_tx_ctr1;
-  input wire [63:0] val_rx_floor0;
-  input wire [63:0] val_rx_floor1;
+  input wire [KD_CTR_W-1:0] val_tx_ctr0;
+  input wire [KD_CTR_W-1:0] val_tx_ctr1;
+  input wire [KD_CTR_W-1:0] val_rx_floor0;
+  input wire [KD_CTR_W-1:0] val_rx_floor1;
   // events
   input wire [7:0] ev_fec_corr;
   input wire [3:0] ev_fec_uncorr;
@@ -205,7 +207,7 @@ module kd_mgt (
   input wire ev_stx_ecc_uncorr;
   input wire ev_srx_ecc_corr;
   input wire ev_srx_ecc_uncorr;
-  input wire [99:0] ev_prbs_err;
+  input wire [KD_LANES*KD_PRBS_ERR_W-1:0] ev_prbs_err;
 
   // pprot carries nothing the block uses
   wire unused_pprot = ^pprot;
@@ -248,7 +250,7 @@ module kd_mgt (
     st_lane_align
   };
   wire [KD_ST_DP_W-1:0] mgt_status_p;
-  wire [19:0] mgt_lane_lock_p;
+  wire [KD_LANES-1:0] mgt_lane_lock_p;
 
   kd_sync2 #(
       .WIDTH(40)

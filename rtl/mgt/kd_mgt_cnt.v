@@ -42,6 +42,8 @@ module kd_mgt_cnt (
 );
 
   `include "kd_regs.vh"
+  `include "kd_frame.vh"
+  `include "kd_sec.vh"
 
   input wire clk;
   input wire rst_n;
@@ -74,17 +76,17 @@ module kd_mgt_cnt (
   input wire ev_stx_ecc_uncorr;
   input wire ev_srx_ecc_corr;
   input wire ev_srx_ecc_uncorr;
-  input wire [99:0] ev_prbs_err;
-  input wire [63:0] val_tx_ctr0;
-  input wire [63:0] val_tx_ctr1;
-  input wire [63:0] val_rx_floor0;
-  input wire [63:0] val_rx_floor1;
+  input wire [KD_LANES*KD_PRBS_ERR_W-1:0] ev_prbs_err;
+  input wire [KD_CTR_W-1:0] val_tx_ctr0;
+  input wire [KD_CTR_W-1:0] val_tx_ctr1;
+  input wire [KD_CTR_W-1:0] val_rx_floor0;
+  input wire [KD_CTR_W-1:0] val_rx_floor1;
   // bank read port, driven from pclk while the bank is still
   input wire [5:0] bank_sel;
   output reg [KD_CNT_W-1:0] bank_rdata;
 
   localparam INC_W = 8;
-  localparam PRBS_LANES = 20;
+  localparam PRBS_LANES = KD_LANES;
   localparam COUNTERS = KD_CNT_NUM + PRBS_LANES;
   localparam BANK_ROWS = COUNTERS + 2 * KD_VAL_NUM;
 
@@ -122,7 +124,9 @@ module kd_mgt_cnt (
   genvar lane;
   generate
     for (lane = 0; lane < PRBS_LANES; lane = lane + 1) begin : g_prbs_inc
-      assign inc_in[INC_W*(KD_CNT_NUM+lane)+:INC_W] = {3'd0, ev_prbs_err[5*lane+:5]};
+      assign inc_in[INC_W*(KD_CNT_NUM+lane)+:INC_W] = {
+        {(INC_W - KD_PRBS_ERR_W) {1'b0}}, ev_prbs_err[KD_PRBS_ERR_W*lane+:KD_PRBS_ERR_W]
+      };
     end
   endgenerate
 

@@ -41,6 +41,8 @@ module kd_mgt_dp (
 );
 
   `include "kd_regs.vh"
+  `include "kd_frame.vh"
+  `include "kd_sec.vh"
 
   input wire clk;
   input wire rst_n;
@@ -56,8 +58,8 @@ module kd_mgt_dp (
   input wire [KD_OP_W-1:0] cmd_op;
   input wire [KD_INJ_W-1:0] cmd_inj;
   input wire cmd_slot;
-  input wire [255:0] cmd_key;
-  input wire [63:0] cmd_ctr;
+  input wire [KD_KEY_W-1:0] cmd_key;
+  input wire [KD_CTR_W-1:0] cmd_ctr;
   // configuration in clk
   output reg cfg_secure;
   output reg cfg_ais_on_fail;
@@ -67,8 +69,8 @@ module kd_mgt_dp (
   output reg cfg_lpbk_ne;
   output reg cfg_lpbk_fe;
   output reg cfg_tx_slot;
-  output reg [31:0] cfg_tx_aid;
-  output reg [31:0] cfg_rx_aid;
+  output reg [KD_AID_W-1:0] cfg_tx_aid;
+  output reg [KD_AID_W-1:0] cfg_rx_aid;
   output reg [15:0] cfg_lof_set;
   output reg [15:0] cfg_lof_clr;
   output reg [15:0] cfg_lom_set;
@@ -80,8 +82,8 @@ module kd_mgt_dp (
   output reg key_ld_tx;
   output reg key_ld_rx;
   output reg key_ld_slot;
-  output reg [255:0] key_ld_key;
-  output reg [63:0] key_ld_ctr;
+  output reg [KD_KEY_W-1:0] key_ld_key;
+  output reg [KD_CTR_W-1:0] key_ld_ctr;
   output reg zeroize;
   output reg [KD_INJ_W-1:0] inj;
 

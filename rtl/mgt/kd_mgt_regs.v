@@ -35,6 +35,8 @@ module kd_mgt_regs (
 );
 
   `include "kd_regs.vh"
+  `include "kd_frame.vh"
+  `include "kd_sec.vh"
 
   input wire pclk;
   input wire presetn;
@@ -52,7 +54,7 @@ module kd_mgt_regs (
   // datapath view, already synchronized to pclk
   input wire dp_ready;
   input wire [KD_ST_DP_W-1:0] dp_status;
-  input wire [19:0] dp_lane_lock;
+  input wire [KD_LANES-1:0] dp_lane_lock;
   input wire [KD_AL_EVENTS-1:0] dp_events;
   // snapshot bank read port
   output reg [5:0] bank_sel;
@@ -68,8 +70,8 @@ module kd_mgt_regs (
   output reg [KD_OP_W-1:0] cmd_op;
   output reg [KD_INJ_W-1:0] cmd_inj;
   output reg cmd_slot;
-  output reg [255:0] cmd_key;
-  output reg [63:0] cmd_ctr;
+  output reg [KD_KEY_W-1:0] cmd_key;
+  output reg [KD_CTR_W-1:0] cmd_ctr;
 
   // status fields used for refusals
   localparam ST_TX_SLOT_ACTIVE = KD_ST_TX_SLOT_ACTIVE;
@@ -82,11 +84,11 @@ module kd_mgt_regs (
   reg [31:0] lof_thr_q;
   reg [31:0] lom_thr_q;
   reg [3:0] mismatch_q;
-  reg [31:0] tx_aid_q;
-  reg [31:0] rx_aid_q;
-  reg [255:0] key_q;
+  reg [KD_AID_W-1:0] tx_aid_q;
+  reg [KD_AID_W-1:0] rx_aid_q;
+  reg [KD_KEY_W-1:0] key_q;
   reg [7:0] key_staged_q;
-  reg [63:0] load_ctr_q;
+  reg [KD_CTR_W-1:0] load_ctr_q;
   reg [KD_AL_W-1:0] alarm_q;
   reg [KD_AL_W-1:0] irq_en_q;
   reg cfg_pending_q;

@@ -69,7 +69,7 @@ module kd_otne (
   output wire pslverr;
   output wire irq;
 
-  localparam PRBS_ERR_W = KD_LANES * 5;
+  localparam PRBS_ERR_W = KD_LANES * KD_PRBS_ERR_W;
   localparam KS_W = KD_AES_LANES * KD_BLK_W;
 
   // resets

@@ -31,6 +31,8 @@ prep -top kd_fv_mgt_cmd
 
 [files]
 ../../../rtl/include/kd_regs.vh
+../../../rtl/include/kd_frame.vh
+../../../rtl/include/kd_sec.vh
 ../../../rtl/common/kd_sync2.v
 ../../../rtl/common/kd_rst_sync.v
 ../../../rtl/common/kd_sync_event.v
