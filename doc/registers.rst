@@ -11,7 +11,7 @@ Only full-word writes are honoured. A write with any ``pstrb`` bit low changes n
 ``pslverr``. ``pprot`` is ignored. Reserved bits read as zero and are ignored on write. A transfer gets
 ``pslverr`` in these cases, and then a write changes nothing and a read returns zero:
 
-- an unmapped address
+- an unmapped address, or an address that is not a multiple of 4
 - a write to a read-only register or a read of a write-only one
 - a refused command (see `Commands`_)
 - a read of the counter bank while ``DP_READY`` is clear or ``CMD_BUSY`` is set
@@ -624,7 +624,9 @@ The block takes each reset release on the second edge of that domain's clock. ``
 soon as ``rst_n`` asserts and sets on the second ``pclk`` edge after both resets have been released
 inside the block. Counting ``pclk`` edges from the release of ``presetn``, an access that completes on
 edge 1 or 2 gets ``pslverr``, an access that completes on edge 3 or 4 sees the reset values but has
-its commands and counter reads refused, and from edge 5 on everything is accepted. After a datapath
+its commands and counter reads refused, and from edge 5 on everything is accepted. On edges 3 and 4
+``CMD_BUSY`` and ``CFG_BUSY`` read 1, because the block waits there to see both acknowledges of the
+crossing low, which it cannot tell apart from a command or handoff still in flight. After a datapath
 reset alone the registers keep their values, and commands and counter reads are refused until
 ``DP_READY`` sets, which is two or three ``pclk`` edges after the release of ``rst_n``. The datapath outputs of the block
 (configuration, key load, zeroize and error insertion) hold their reset values while ``rst_n`` is

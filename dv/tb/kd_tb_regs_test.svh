@@ -496,8 +496,8 @@
       release_with_probes(0, 1, 2, probes_b, rdata_b, refused_b);
     join
     expect_probe("power-on", 1, probes_a[0], rdata_a[0], refused_a[0], 1, '1, 0);
-    expect_probe("power-on", 3, probes_a[1], rdata_a[1], refused_a[1], 0, ~(STAT_CFG_BUSY | (
-                 test == "regs" ? STAT_CMD_BUSY : 32'h0)), 0);
+    expect_probe("power-on", 3, probes_a[1], rdata_a[1], refused_a[1], 0, ~STAT_CFG_BUSY,
+                 STAT_CMD_BUSY);
     expect_probe("power-on", 5, probes_a[2], rdata_a[2], refused_a[2], 0, '1, 0);
     expect_probe("power-on", 7, probes_a[3], rdata_a[3], refused_a[3], 0, '1, RESET_CTRL);
     expect_probe("power-on", 2, probes_b[0], rdata_b[0], refused_b[0], 1, '1, 0);
@@ -1144,8 +1144,8 @@
     rx_loaded = '{0, 0};
   endtask
 
-  // STATUS exactly at its reset value on edges 3 and 4 after a management reset alone. The
-  // power-on probe of this test wants CMD_BUSY clear on edge 3 as well.
+  // STATUS on edges 3 and 4 after a management reset alone: the reset value with both busy bits
+  // set, because the block waits there to see both acknowledges low
   task automatic presetn_status();
     logic [31:0] rdata[$];
     bit refused[$];
@@ -1154,7 +1154,8 @@
       assert_reset(1, 1);
       probes = {probe(0, REG_STATUS, 0)};
       release_with_probes(1, 1, first_edge, probes, rdata, refused);
-      expect_probe("management reset", first_edge, probes[0], rdata[0], refused[0], 0, '1, 0);
+      expect_probe("management reset", first_edge, probes[0], rdata[0], refused[0], 0, '1,
+                   STAT_CMD_BUSY | STAT_CFG_BUSY);
       await_idle(1, "the end of the management reset");
     end
   endtask

@@ -72,9 +72,8 @@ test-tb-regs: test-regs-header
 test-regs-header:
 	$(PYTHON) dv/tb/check_regs_header.py doc/registers.rst sw/kd_otne_regs.h
 
-# STATUS at its reset value on edges 3 and 4 after a management reset, listed as a known issue
-# because CMD_BUSY and CFG_BUSY read 1 there
-TESTS_XFAIL += test-tb-regs-presetn-status
+# STATUS on edges 3 and 4 after a management reset, with both busy bits set there
+TESTS += test-tb-regs-presetn-status
 .PHONY: test-tb-regs-presetn-status
 test-tb-regs-presetn-status: model-lib
-	$(call kd_sim_xfail,dv/tb/tb.f,tb_otne,28,+TEST=regs-presetn-status $(call kd_rand_init,28,kd_otne),$(BUILD)/tb/regs-presetn-status.log)
+	$(call kd_sim,dv/tb/tb.f,tb_otne,28,+TEST=regs-presetn-status $(call kd_rand_init,28,kd_otne),$(BUILD)/tb/regs-presetn-status.log)
