@@ -53,6 +53,7 @@ module kd_cov_fdec (
     input logic clk,
     input logic rst_n,
     input logic [7:0] ev_corr_sym,
+    input logic cw_eight,
     input logic [3:0] ev_uncorr_cw,
     input logic ev_ecc_corr,
     input logic ev_ecc_uncorr
@@ -62,7 +63,7 @@ module kd_cov_fdec (
   default disable iff (!rst_n);
 
   fdec_corrected: cover property (ev_corr_sym != 0);
-  fdec_eight_symbols: cover property (ev_corr_sym >= 8);
+  fdec_eight_symbols: cover property (cw_eight);
   fdec_uncorrectable: cover property (ev_uncorr_cw != 0);
   fdec_ecc_single: cover property (ev_ecc_corr);
   fdec_ecc_double: cover property (ev_ecc_uncorr);
@@ -161,10 +162,13 @@ bind kd_frm kd_cov_frm u_cov_frm (
     .ev_fas_err (ev_fas_err)
 );
 
+// A word carries only 2 or 3 symbols of each codeword, so the eight-symbol point watches the
+// decision on a codeword, which is correctable with a register length of 8.
 bind kd_fdec kd_cov_fdec u_cov_fdec (
     .clk          (clk),
     .rst_n        (rst_n),
     .ev_corr_sym  (ev_corr_sym),
+    .cw_eight     (dec_en && dec_good && dec_len == 6'd8),
     .ev_uncorr_cw (ev_uncorr_cw),
     .ev_ecc_corr  (ev_ecc_corr),
     .ev_ecc_uncorr(ev_ecc_uncorr)

@@ -33,7 +33,7 @@ cov_control_tb := dv/cov/top.vlt
 # Runs are named bench-tag. The top-level runs are every test of dv/tb/test.mk (TB_RUNS), with
 # its seed and plusargs and, ahead of them, the plusargs that shorten it. The unit runs repeat
 # the seeds and plusargs of their simulator runs.
-COV_UNIT_RUNS = aes-1 aes-2 fenc-1 fdec-1 fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
+COV_UNIT_RUNS = aes-1 aes-2 fenc-1 fdec-1 fdec-limit fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
 	ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
 	$(addprefix lrx-,$(LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
 COV_RUNS = $(addprefix tb-,$(TB_RUNS)) $(COV_UNIT_RUNS)

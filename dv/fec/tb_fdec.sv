@@ -1,4 +1,4 @@
-// kd_fdec against the model's row decoder, at three symbol error rates
+// kd_fdec against the model's row decoder, at three symbol error rates or at the code's limit
 module tb_fdec;
   import kd_model_pkg::*;
 
@@ -10,7 +10,10 @@ module tb_fdec;
   localparam BUF_WORDS = 204;
   localparam OUT_CYCLES = 4;
   localparam FLUSH_ROWS = 4;
-  localparam PHASES = 6;
+  localparam PHASES = 7;
+  localparam LIMIT = 6;
+  localparam LIMIT_ROWS = 48;
+  localparam CW_SYMBOLS = 255;
 
   reg               clk = 1'b0;
   reg               rst_n = 1'b1;
@@ -52,11 +55,22 @@ module tb_fdec;
 
   always #1 clk = ~clk;
 
-  // phases: clean with buffer error insertion, three rates, correction off, mostly uncorrectable
-  string phase_name[PHASES] = '{"error-free", "0.5%", "1.5%", "3%", "1.5%, correction off", "8%"};
-  int phase_rate[PHASES] = '{0, 500, 1500, 3000, 1500, 8000};  // per 100,000 symbols
-  int phase_rows[PHASES] = '{40, 625, 625, 625, 100, 100};
-  bit phase_corr[PHASES] = '{1, 1, 1, 1, 0, 1};
+  // Phases of part "rates": clean with buffer error insertion, three rates, correction off, mostly
+  // uncorrectable. Part "limit" runs only the last phase, with 8 or 9 errors in chosen codewords.
+  string phase_name[PHASES] = '{
+      "error-free",
+      "0.5%",
+      "1.5%",
+      "3%",
+      "1.5%, correction off",
+      "8%",
+      "8 and 9 symbols"
+  };
+  int phase_rate[PHASES] = '{0, 500, 1500, 3000, 1500, 8000, 0};  // per 100,000 symbols
+  int phase_rows[PHASES] = '{40, 625, 625, 625, 100, 100, LIMIT_ROWS};
+  bit phase_corr[PHASES] = '{1, 1, 1, 1, 0, 1, 1};
+  bit phase_run[PHASES];
+  string part;
 
   // expected results per phase and what the decoder counted
   longint exp_cw[PHASES];
@@ -144,6 +158,7 @@ module tb_fdec;
   // Rows follow each other with no write of in_valid at a row's end, and the injection strobes
   // are cleared only after the word that set them. Two nonblocking writes of one signal in one time
   // step can be committed out of order in the coverage build.
+  // A row with rate below zero takes its symbol errors from limit_count and limit_place instead.
   task automatic drive_row(int row_num, int first_word, int last_word, int rate, bit decoded,
                            bit counted, bit gapped, int inj_word, bit inj_double);
     byte unsigned row[];
@@ -156,8 +171,11 @@ module tb_fdec;
     foreach (row[i]) row[i] = 8'($urandom);
     kd_m_rs_encode_row(row);
     rx = new[ROW_BYTES] (row);
-    for (int b = 0; b < ROW_BYTES; b++) begin
-      if ($urandom_range(0, 99999) < rate) rx[b] ^= 8'($urandom_range(1, 255));
+    if (rate < 0) limit_errors(rx, row_num);
+    else begin
+      for (int b = 0; b < ROW_BYTES; b++) begin
+        if ($urandom_range(0, 99999) < rate) rx[b] ^= 8'($urandom_range(1, 255));
+      end
     end
 
     // what the model makes of it
@@ -170,6 +188,7 @@ module tb_fdec;
       exp_corr[cur_phase] += corrected;
       foreach (result[k]) if (result[k] < 0) exp_uncorr[cur_phase]++;
     end
+    if (rate < 0) limit_truth(row, dec, result);
 
     for (int w = first_word; w <= last_word; w++) begin
       logic [WORD_W-1:0] word;
@@ -228,6 +247,85 @@ module tb_fdec;
     end
   endtask
 
+
+  // Codewords at the limit of the code. Codeword k of a row holds the row bytes 16 i + k, for its
+  // symbols i = 0 to 254, so these patterns put errors at the start of the row, in the parity at its
+  // end, in neighbouring symbols and spread over the row. The row after an all-16 row repeats it
+  // with 9 errors.
+  localparam PATTERNS = 5;
+  int limit_count[16];
+  int limit_place[16];
+  int limit_eight = 0;
+  int limit_nine = 0;
+  int limit_full_rows = 0;
+
+  task automatic limit_plan(int row_index);
+    for (int k = 0; k < 16; k++) begin
+      if (row_index % 8 == 6) limit_count[k] = 8;
+      else if (row_index % 8 == 7) limit_count[k] = 9;
+      else begin
+        case ((row_index + 3 * k) % 6)
+          0, 2, 4: limit_count[k] = 8;
+          1, 5: limit_count[k] = 9;
+          default: limit_count[k] = $urandom_range(0, 7);
+        endcase
+      end
+      limit_place[k] = (row_index % 8 >= 6) ? (row_index / 8) % PATTERNS : (row_index + k) % PATTERNS;
+    end
+  endtask
+
+  task automatic limit_errors(ref byte unsigned rx[], input int row_num);
+    for (int k = 0; k < 16; k++) begin
+      int count;
+      int symbol[$];
+      int start;
+      count = limit_count[k];
+      case (limit_place[k])
+        0: for (int i = 0; i < count; i++) symbol.push_back(i);
+        1: for (int i = 0; i < count; i++) symbol.push_back(CW_SYMBOLS - 1 - i);
+        2: begin
+          start = $urandom_range(0, CW_SYMBOLS - count);
+          for (int i = 0; i < count; i++) symbol.push_back(start + i);
+        end
+        3: begin
+          start = $urandom_range(0, 27);
+          for (int i = 0; i < count; i++) symbol.push_back(start + 28 * i);
+        end
+        default:
+        while (symbol.size() < count) begin
+          int pick;
+          bit taken;
+          pick  = $urandom_range(0, CW_SYMBOLS - 1);
+          taken = 1'b0;
+          foreach (symbol[i]) if (symbol[i] == pick) taken = 1'b1;
+          if (!taken) symbol.push_back(pick);
+        end
+      endcase
+      foreach (symbol[i]) rx[16*symbol[i]+k] ^= 8'($urandom_range(1, 255));
+    end
+  endtask
+
+  // Eight errors must come back as the row that was sent and nine must be refused, whatever the
+  // model says. The decoder itself is compared with the model word by word.
+  task automatic limit_truth(byte unsigned row[], byte unsigned dec[], int result[]);
+    for (int k = 0; k < 16; k++) begin
+      bit restored;
+      restored = 1'b1;
+      for (int i = 0; i < CW_SYMBOLS; i++) if (dec[16*i+k] != row[16*i+k]) restored = 1'b0;
+      if (limit_count[k] <= 8 && (result[k] != limit_count[k] || !restored)) begin
+        $error("codeword %0d with %0d errors: model gives %0d, restored %0d", k, limit_count[k],
+               result[k], restored);
+        errors++;
+      end
+      if (limit_count[k] == 9 && result[k] >= 0) begin
+        $error("codeword %0d with 9 errors: the model corrected %0d symbols", k, result[k]);
+        errors++;
+      end
+      if (limit_count[k] == 8) limit_eight++;
+      if (limit_count[k] == 9) limit_nine++;
+    end
+  endtask
+
   int row_num = 3;
   int resets = 0;
 
@@ -264,7 +362,27 @@ module tb_fdec;
     end
   endtask
 
+  task automatic run_limit_rows();
+    for (int r = 0; r < LIMIT_ROWS; r++) begin
+      bit gapped;
+      row_num++;
+      gapped = $urandom_range(0, 1);
+      if (gapped) gapped_rows++;
+      else full_rows++;
+      limit_plan(r);
+      if (r % 8 >= 6) limit_full_rows++;
+      drive_row(row_num, 0, ROW_WORDS - 1, -1, 1'b1, 1'b1, gapped, -1, 1'b0);
+    end
+  endtask
+
   initial begin
+    if (!$value$plusargs("PART=%s", part)) part = "rates";
+    if (part != "rates" && part != "limit") begin
+      $error("no part named %s", part);
+      errors++;
+    end
+    foreach (phase_run[p]) phase_run[p] = (part == "limit") == (p == LIMIT);
+
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -273,9 +391,11 @@ module tb_fdec;
     drive_row(row_num, 60, ROW_WORDS - 1, 3000, 1'b0, 1'b0, 1'b0, -1, 1'b0);
 
     for (int p = 0; p < PHASES; p++) begin
+      if (!phase_run[p]) continue;
       cur_phase = p;
       cfg_corr_en <= phase_corr[p];
-      run_rows(phase_rows[p], phase_rate[p], 1'b1, p == 0);
+      if (p == LIMIT) run_limit_rows();
+      else run_rows(phase_rows[p], phase_rate[p], 1'b1, p == 0);
 
       // a row cut short by a grid jump after the first rate
       if (p == 1) begin
@@ -296,6 +416,7 @@ module tb_fdec;
     end
 
     for (int p = 0; p < PHASES; p++) begin
+      if (!phase_run[p]) continue;
       $display(
           "fdec %s: %0d codewords, corrected symbols %0d (model %0d), uncorrectable %0d (model %0d)",
           phase_name[p], exp_cw[p], got_corr[p], exp_corr[p], got_uncorr[p], exp_uncorr[p]);
@@ -304,22 +425,31 @@ module tb_fdec;
         errors++;
       end
     end
-    if (exp_corr[0] != 0 || exp_uncorr[0] != 0 || got_corr[0] != 0 || got_uncorr[0] != 0) begin
-      $error("error-free rows gave corrections");
-      errors++;
+    if (part == "rates") begin
+      if (exp_corr[0] != 0 || exp_uncorr[0] != 0 || got_corr[0] != 0 || got_uncorr[0] != 0) begin
+        $error("error-free rows gave corrections");
+        errors++;
+      end
+      if (exp_uncorr[4] == 0 || exp_corr[1] == 0) begin
+        $error("the error rates did not exercise correction and detection");
+        errors++;
+      end
+      if (ecc_single_seen != ecc_single_sent || ecc_double_seen != ecc_double_sent ||
+          ecc_single_sent == 0 || ecc_double_sent == 0) begin
+        $error("buffer errors: %0d/%0d single, %0d/%0d double seen/sent", ecc_single_seen,
+               ecc_single_sent, ecc_double_seen, ecc_double_sent);
+        errors++;
+      end
+      $display("fdec buffer errors inserted: %0d single (all corrected), %0d double (all flagged)",
+               ecc_single_sent, ecc_double_sent);
+    end else begin
+      $display("fdec limit: %0d codewords with 8 errors, %0d with 9, %0d rows with all 16 at one count",
+               limit_eight, limit_nine, limit_full_rows);
+      if (limit_eight == 0 || limit_nine == 0 || got_uncorr[LIMIT] != limit_nine) begin
+        $error("limit rows: %0d codewords flagged, %0d had 9 errors", got_uncorr[LIMIT], limit_nine);
+        errors++;
+      end
     end
-    if (exp_uncorr[4] == 0 || exp_corr[1] == 0) begin
-      $error("the error rates did not exercise correction and detection");
-      errors++;
-    end
-    if (ecc_single_seen != ecc_single_sent || ecc_double_seen != ecc_double_sent ||
-        ecc_single_sent == 0 || ecc_double_sent == 0) begin
-      $error("buffer errors: %0d/%0d single, %0d/%0d double seen/sent", ecc_single_seen,
-             ecc_single_sent, ecc_double_seen, ecc_double_sent);
-      errors++;
-    end
-    $display("fdec buffer errors inserted: %0d single (all corrected), %0d double (all flagged)",
-             ecc_single_sent, ecc_double_sent);
     $display(
         "fdec %0d words in, %0d out, %0d rows at full rate, %0d gapped, %0d long pauses, %0d reset",
         words_in, words_out, full_rows, gapped_rows, long_gaps, resets);
