@@ -23,6 +23,40 @@ module kd_cov_lrx (
   lrx_prbs_error: cover property (prbs_err);
 endmodule
 
+// The lane distances of a lock check sit in an unpacked array inside kd_lrx_lock, so this checker
+// is bound there and takes the array by name.
+module kd_cov_lrx_lock #(
+    parameter LANES = 20,
+    parameter DIST_W = 11,
+    parameter SKEW_LIMIT = 120
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic at_commit,
+    input logic [DIST_W:0] arb_dist[0:LANES-1],
+    input logic [LANES-1:0] lane_firm,
+    input logic [LANES-1:0] others,
+    input logic [LANES-1:0] window_bad,
+    input logic accept
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a firm lane exactly at the limit from the lane being committed, the far bit clear
+  logic [LANES-1:0] at_limit;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      at_limit[lane] = !arb_dist[lane][DIST_W] &&
+          ($signed(arb_dist[lane][DIST_W-1:0]) == SKEW_LIMIT ||
+           $signed(arb_dist[lane][DIST_W-1:0]) == -SKEW_LIMIT);
+    end
+  end
+
+  lrx_skew_at_limit: cover property (at_commit && accept && window_bad == '0 &&
+                                     (at_limit & lane_firm & others) != '0);
+endmodule
+
 module kd_cov_frm (
     input logic clk,
     input logic rst_n,
@@ -148,6 +182,21 @@ bind kd_lrx kd_cov_lrx u_cov_lrx (
     .ev_ecc_corr  (ev_ecc_corr),
     .ev_ecc_uncorr(ev_ecc_uncorr),
     .prbs_err     (|ev_prbs_err)
+);
+
+bind kd_lrx_lock kd_cov_lrx_lock #(
+    .LANES     (LANES),
+    .DIST_W    (LRX_DIST_W),
+    .SKEW_LIMIT(KD_SKEW_MAX)
+) u_cov_lrx_lock (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .at_commit (arb_state == ST_COMMIT),
+    .arb_dist  (arb_dist),
+    .lane_firm (lane_firm),
+    .others    (others),
+    .window_bad(arb_window_bad),
+    .accept    (accept)
 );
 
 bind kd_frm kd_cov_frm u_cov_frm (
