@@ -183,6 +183,55 @@ task automatic run_test(string name);
       if (rx_floor0 >= FORGED) fail("floor moved to the forged counter");
     end
 
+    // With a limit of 2 the forged header in Hunt reaches the limit on the replay that follows
+    // it. The machine stays in Hunt with the count back at zero, and the next SMF passes.
+    "limit_hunt": begin
+      cfg_mismatch_limit = 4'd2;
+      start_both(0);
+      forge_ctr[0] = FORGED;
+      forge_slot[0] = 0;
+      frames_to_send = 16 * 6;
+      src_running = 1;
+      wait (verdicts.size() == 2);
+      @(posedge clk);
+      #0.1;
+      if (rx_state != 2'd0) fail($sformatf("receiver state %0d after the limit in Hunt, expected Hunt", rx_state));
+      if (u_rx.u_assoc.as_mcount != 0)
+        fail($sformatf("failure count %0d after the limit, expected 0", u_rx.u_assoc.as_mcount));
+      if (sync_seen) fail("Sync before the first pass");
+      drain();
+      want = '{V_MISMATCH, V_REPLAY, V_PASS, V_PASS};
+      expect_verdicts(want);
+      if (rx_state != 2'd1) fail($sformatf("receiver state %0d at the end, expected Sync", rx_state));
+    end
+
+    // Header copies with a flagged byte: copy A in Hunt, then B, A alone and both in Sync. The
+    // clean copy or, with none, the prediction is used, and every SMF passes.
+    "hdr_flag": begin
+      flag_hdr[0] = 1;
+      flag_hdr[2] = 2;
+      flag_hdr[3] = 1;
+      flag_hdr[4] = 3;
+      start_both(0);
+      run_frames(16 * 7);
+      drain();
+      clean_run(want, 7);
+      expect_verdicts(want);
+      if (rx_state != 2'd1) fail($sformatf("receiver state %0d at the end, expected Sync", rx_state));
+    end
+
+    // the counter crosses from 2^32 - 1 to 2^32, where its two halves are added apart
+    "ctr_carry": begin
+      load_key(1, 0, rand_key(), 64'hFFFF_FFFE);
+      load_key(0, 0, tx_key[0], 64'd0);
+      repeat (60) @(posedge clk);
+      run_frames(16 * 6);
+      drain();
+      clean_run(want, 6);
+      expect_verdicts(want);
+      if (rx_floor0 != 64'h1_0000_0001) fail($sformatf("slot 0 floor %0h, expected 100000001", rx_floor0));
+    end
+
     // in Sync a forged jump on the same slot is ignored, one naming the other slot costs one SMF
     "forge_sync": begin
       start_both(0);
@@ -321,6 +370,31 @@ task automatic run_test(string name);
       if (tx_spoiled != 1) fail($sformatf("%0d SMFs cut by the zeroize, expected 1", tx_spoiled));
       want = '{V_PASS, V_NOKEY, V_NOKEY, V_PASS, V_PASS, V_PASS};
       expect_verdicts(want);
+    end
+
+    // A zeroize while the receiver is in Loss clears both slots and leaves it in Loss, never Hunt,
+    // until a good word arrives. SMF 3 is lost and SMF 4 is announced but has no key. The zeroize
+    // also cut transmit SMF 4 before its header, so SMF 5 gets no verdict, and SMF 6 passes under
+    // the new keys.
+    "zeroize_loss": begin
+      start_both(0);
+      loss_at[3] = 3000;
+      frames_to_send = 16 * 10;
+      src_running = 1;
+      wait (rx_state == 2'd2);
+      repeat (20) @(posedge clk);
+      pulse_zeroize();
+      #0.1;
+      if (rx_state != 2'd2) fail($sformatf("receiver state %0d after a zeroize in Loss, expected Loss", rx_state));
+      if (rx_aes_ready != 2'b00 || rx_ghs_ready != 2'b00) fail("a receive slot still ready after the zeroize");
+      wait_frame(16 * 5 + 3);
+      load_key(1, 0, rand_key(), 64'd900);
+      load_key(0, 0, tx_key[0], 64'd0);
+      drain();
+      want = '{V_PASS, V_PASS, V_LOST, V_NOKEY, V_PASS, V_PASS, V_PASS};
+      expect_verdicts(want);
+      if (tx_spoiled != 1 || tx_lck != 2)
+        fail($sformatf("%0d SMFs cut by the zeroize and %0d sent as LCK, expected 1 and 2", tx_spoiled, tx_lck));
     end
 
     // a client break ends the SMF without a tag, and the next one takes the next counter
@@ -491,6 +565,43 @@ task automatic run_test(string name);
       want = '{V_PASS, V_MISMATCH, V_MISMATCH, V_PASS, V_PASS, V_PASS};
       expect_verdicts(want);
       if (hunt_after_sync) fail("the confirmed jump went through Hunt");
+    end
+
+    // A reload of the active transmit slot after both header copies of SMF 3 were sent
+    // withdraws that header, so SMF 3 leaves as LCK and SMF 2, in progress, is cut. The receiver
+    // decrypts SMF 3 under the header it got and fails it, fails SMF 4 on the unconfirmed jump to
+    // the new counter, and follows the jump from SMF 5. The limit is raised to keep it in Sync.
+    "withdraw_sent": begin
+      cfg_mismatch_limit = 4'd15;
+      start_both(0);
+      frames_to_send = 16 * 8;
+      src_running = 1;
+      wait (src_frame == 16 * 2 + 15 && src_word >= 380);
+      load_key(1, 0, tx_key[0], 64'd5000);
+      drain();
+      if (tx_spoiled != 2) fail($sformatf("%0d SMFs cut or withdrawn, expected 2", tx_spoiled));
+      want = '{V_PASS, V_MISMATCH, V_MISMATCH, V_MISMATCH, V_PASS, V_PASS};
+      expect_verdicts(want);
+      if (hunt_after_sync) fail("the machine went through Hunt");
+    end
+
+    // The same reload in the cycle that decides the header of SMF 3, with the first word of frame
+    // 14 at the transmit input. No header is sent for SMF 3.
+    "withdraw_take": begin
+      cfg_mismatch_limit = 4'd15;
+      start_both(0);
+      frames_to_send = 16 * 8;
+      src_running = 1;
+      wait_frame(16 * 2 + 12);
+      src_pct = 100;
+      wait (src_frame == 16 * 2 + 14 && src_word == 0);
+      load_key(1, 0, tx_key[0], 64'd5000);
+      src_pct = 82;
+      drain();
+      if (tx_spoiled != 1 || tx_lck != 2)
+        fail($sformatf("%0d SMFs cut and %0d sent as LCK, expected 1 and 2", tx_spoiled, tx_lck));
+      want = '{V_PASS, V_MISMATCH, V_MISMATCH, V_MISMATCH, V_PASS, V_PASS};
+      expect_verdicts(want);
     end
 
     // Single errors at a frame overhead, a security overhead and a payload

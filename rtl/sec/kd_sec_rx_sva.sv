@@ -11,7 +11,10 @@ module kd_sec_rx_assoc_sva (
     input logic        ev_pass,
     input logic        ev_mismatch,
     input logic        ev_replay,
-    input logic        ev_nokey
+    input logic        ev_nokey,
+    input logic        in_loss,
+    input logic        cur_valid,
+    input logic        pend_valid
 );
 
   // decryption starts only above the floor of a ready slot
@@ -24,6 +27,10 @@ module kd_sec_rx_assoc_sva (
       {ev_pass, ev_mismatch, ev_replay, ev_nokey}
   ))
   else $error("two verdicts in one cycle");
+
+  // Loss holds no SMF, so no verdict is ever given in Loss
+  assert property (@(posedge clk) disable iff (!rst_n) in_loss |-> !cur_valid && !pend_valid)
+  else $error("an SMF is held in Loss");
 
 endmodule
 
@@ -39,7 +46,10 @@ bind kd_sec_rx_assoc kd_sec_rx_assoc_sva u_kd_sec_rx_assoc_sva (
     .ev_pass    (ev_pass),
     .ev_mismatch(ev_mismatch),
     .ev_replay  (ev_replay),
-    .ev_nokey   (ev_nokey)
+    .ev_nokey   (ev_nokey),
+    .in_loss    (as_state == ST_LOSS),
+    .cur_valid  (cur_valid),
+    .pend_valid (pend_valid)
 );
 
 // Checks on the receive datapath
