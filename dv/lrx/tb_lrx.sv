@@ -418,6 +418,9 @@ module tb_lrx;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("VALID=%d", valid_percent)) valid_percent = 82;
     if (!$value$plusargs("FRAMES=%d", check_frames)) check_frames = 6;
+
+    // long enough for the frame number of the write position to pass 239 and wrap
+    if (mode == "wrap") check_frames = 250;
     void'($urandom(seed));
     in_count = 0;
     out_count = 0;
