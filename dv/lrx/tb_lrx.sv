@@ -169,6 +169,12 @@ module tb_lrx;
   int slip_lane;
   bit slip_open;
   int slip_bad_bytes;
+  bit lane_cut[LANES];
+
+  // FAS misses that meet the lock unit while it holds a new alignment back
+  int settle_misses;
+  always @(posedge clk)
+  if (rst_n && dut.u_lock.arb_state == dut.u_lock.ST_SETTLE && dut.u_lock.any_miss) settle_misses++;
 
   // drive the line
   task automatic drive(bit valid);
@@ -179,7 +185,7 @@ module tb_lrx;
         if (prbs_mode) begin
           word = prbs_step(lane);
           if (lane == 7 && in_count == prbs_flip_at) word[4] = ~word[4];
-        end else if (cut_active) begin
+        end else if (cut_active || lane_cut[lane]) begin
           word = $urandom;
         end else begin
           word = physical_word(lane, in_count);
@@ -330,6 +336,14 @@ module tb_lrx;
     return due;
   endfunction
 
+  // input count at which the next FAS after count from ends on one lane
+  function automatic longint lane_fas_due(int lane, longint from);
+    longint pos = start_pos + from - lane_skew[lane];
+    longint frame = (pos >= 0) ? pos / LANE_WORDS : 0;
+    while (frame % 20 != lane_logical[lane] || frame * LANE_WORDS + 2 < pos) frame++;
+    return frame * LANE_WORDS + 2 + lane_skew[lane] - start_pos;
+  endfunction
+
   // wait for words to leave aligned again
   task automatic wait_output_aligned(int frames, output bit ok);
     longint limit = in_count + longint'(frames) * LANE_WORDS;
@@ -448,10 +462,13 @@ module tb_lrx;
     if ($value$plusargs("START=%d", start_frame)) start_pos = longint'(start_frame) * LANE_WORDS;
     for (int lane = 0; lane < LANES; lane++)
     prbs_state[lane] = 31'h7FFF_FFFF ^ (lane * 31'h01234567);
+    foreach (lane_cut[lane]) lane_cut[lane] = 1'b0;
+    settle_misses = 0;
 
     case (mode)
       "random": random_channel($urandom_range(SKEW_MAX, 0), 1'b0, 1'b1);
       "limit": random_channel(SKEW_MAX, 1'b1, 1'b0);
+      "settlemiss": random_channel(SKEW_MAX - 3, 1'b0, 1'b0);
       "beyond": random_channel(SKEW_MAX + 1, 1'b1, 1'b0);
       "excursion": random_channel(SKEW_MAX + 1, 1'b1, 1'b0);
       "slipback", "slipfwd": random_channel($urandom_range(110, 10), 1'b1, 1'b1);
@@ -501,6 +518,61 @@ module tb_lrx;
         fail($sformatf("output words claimed alignment with skew %0d", SKEW_MAX + 1));
       if (skew_errors == 0) fail($sformatf("no skew error with skew %0d", SKEW_MAX + 1));
       $display("skew errors %0d, lanes locked %b", skew_errors, lane_lock);
+    end else if (mode == "settlemiss") begin
+      int late;
+      int next;
+      longint late_due;
+      longint next_due;
+      longint settled_at;
+      bit dropped;
+
+      // The most delayed lane slips back past the read pointer, 3 words to the skew limit, and
+      // its relock realigns the group. The lane with the next FAS sits at skew 0, so that FAS
+      // comes 288 words after the relock, the least any two FAS can be apart, and it is spoiled.
+      // This brings a FAS miss as close as we could to the window in which the lock unit holds
+      // the new alignment back. Either way the group must end aligned with every word right.
+      late = LANES - 1;
+      for (int lane = 0; lane < LANES; lane++)
+      if (lane_logical[lane] == (lane_logical[late] + 1) % 20) next = lane;
+      lane_skew[late] = SKEW_MAX - 3;
+      lane_skew[next] = 0;
+      report_channel();
+      wait_aligned(23, ok);
+      if (!ok) fail("no alignment within 23 frames");
+      run_words(LANE_WORDS);
+      check_on = 1'b0;
+      lane_skew[late] += 3;
+      late_due = lane_fas_due(late, in_count);
+      next_due = lane_fas_due(next, late_due);
+      $display("lane %0d slips back 3 words, its FAS at %0d, lane %0d loses the FAS at %0d", late,
+               late_due, next, next_due);
+      dropped = 1'b0;
+      settled_at = -1;
+      while (in_count < next_due - 6) begin
+        run_words(1);
+        if (!lane_align) dropped = 1'b1;
+      end
+      lane_cut[next] = 1'b1;
+      run_words(8);
+      lane_cut[next] = 1'b0;
+      while (in_count < next_due + 3 * LANE_WORDS) begin
+        run_words(1);
+        if (!lane_align) dropped = 1'b1;
+        if (dropped && lane_align && settled_at < 0) settled_at = in_count;
+      end
+      if (!dropped) fail("the slip past the read pointer did not realign the group");
+      if (settled_at < 0) fail("no alignment within 3 frames of the spoiled FAS");
+      $display("aligned again %0d words after the spoiled FAS, %0d FAS misses in the settle window",
+               settled_at - next_due, settle_misses);
+      check_on = 1'b1;
+      restart_check();
+      run_words(check_frames * LANE_WORDS);
+      idle();
+      repeat (60) @(posedge clk);
+      if (checked_words < (check_frames - 1) * LANE_WORDS)
+        fail($sformatf("only %0d aligned words checked", checked_words));
+      if (!lane_align) fail("alignment lost");
+      if (skew_errors != 0) fail($sformatf("%0d skew errors", skew_errors));
     end else if (mode == "excursion") begin
       int late;
       late = 0;
