@@ -171,7 +171,7 @@ module tb_fdec;
     foreach (row[i]) row[i] = 8'($urandom);
     kd_m_rs_encode_row(row);
     rx = new[ROW_BYTES] (row);
-    if (rate < 0) limit_errors(rx, row_num);
+    if (rate < 0) limit_errors(rx);
     else begin
       for (int b = 0; b < ROW_BYTES; b++) begin
         if ($urandom_range(0, 99999) < rate) rx[b] ^= 8'($urandom_range(1, 255));
@@ -247,11 +247,10 @@ module tb_fdec;
     end
   endtask
 
-
   // Codewords at the limit of the code. Codeword k of a row holds the row bytes 16 i + k, for its
   // symbols i = 0 to 254, so these patterns put errors at the start of the row, in the parity at its
-  // end, in neighbouring symbols and spread over the row. The row after an all-16 row repeats it
-  // with 9 errors.
+  // end, in neighbouring symbols and spread over the row. Rows 6 and 7 of every eight put 8 and then
+  // 9 errors into all 16 codewords with one pattern.
   localparam PATTERNS = 5;
   int limit_count[16];
   int limit_place[16];
@@ -274,7 +273,7 @@ module tb_fdec;
     end
   endtask
 
-  task automatic limit_errors(ref byte unsigned rx[], input int row_num);
+  task automatic limit_errors(ref byte unsigned rx[]);
     for (int k = 0; k < 16; k++) begin
       int count;
       int symbol[$];
