@@ -457,6 +457,85 @@ module tb_sec;
     rx_hold = 0;
   endtask
 
+  // ---------------------------------------------------------------
+  // slot readiness as the controllers and the status see it
+
+  // A slot drops its ready only in the cycle after a load of that slot or a zeroize.
+  logic [1:0] tx_ready_q;
+  logic [1:0] rx_ready_q;
+  logic [1:0] tx_drop_ok;
+  logic [1:0] rx_drop_ok;
+  wire  [1:0] tx_ready = tx_aes_ready & tx_ghs_ready;
+  wire  [1:0] rx_ready = rx_aes_ready & rx_ghs_ready;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (rst_n && tx_ready_q[s] && !tx_ready[s] && !tx_drop_ok[s])
+        fail($sformatf("tx slot %0d dropped its ready with no load or zeroize", s));
+      if (rst_n && rx_ready_q[s] && !rx_ready[s] && !rx_drop_ok[s])
+        fail($sformatf("rx slot %0d dropped its ready with no load or zeroize", s));
+      tx_drop_ok[s] <= zeroize || (key_ld_tx && key_ld_slot == s);
+      rx_drop_ok[s] <= zeroize || (key_ld_rx && key_ld_slot == s);
+    end
+    tx_ready_q <= rst_n ? tx_ready : 2'b00;
+    rx_ready_q <= rst_n ? rx_ready : 2'b00;
+  end
+
+`ifdef KD_SEC_REAL_ENGINES
+  // When a slot turns ready, its GHASH table must start with H = E(K, 0) of
+  // the key last loaded into it, followed by H^2 to H^16.
+  localparam int POWERS = 28;
+  localparam int SMALL_POWERS = 16;
+
+  function automatic logic [127:0] gf_mul(logic [127:0] x, logic [127:0] y);
+    logic [127:0] z = '0;
+    logic [127:0] v = y;
+    for (int i = 0; i < 128; i++) begin
+      if (x[127-i]) z ^= v;
+      v = v[0] ? ((v >> 1) ^ {8'hE1, 120'd0}) : (v >> 1);
+    end
+    return z;
+  endfunction
+
+  function automatic logic [127:0] hash_key(logic [255:0] k);
+    byte unsigned kb[] = new[32];
+    byte unsigned ib[] = new[16];
+    byte unsigned ob[] = new[16];
+    logic [127:0] h;
+    for (int i = 0; i < 32; i++) kb[i] = k[255-8*i-:8];
+    for (int i = 0; i < 16; i++) ib[i] = 0;
+    kd_m_aes256_block(kb, ib, ob);
+    for (int i = 0; i < 16; i++) h[127-8*i-:8] = ob[i];
+    return h;
+  endfunction
+
+  logic [127:0] tx_h_want[2];
+  logic [127:0] rx_h_want[2];
+  always @(posedge clk) begin
+    if (key_ld_tx) tx_h_want[key_ld_slot] <= hash_key(key_ld_key);
+    if (key_ld_rx) rx_h_want[key_ld_slot] <= hash_key(key_ld_key);
+  end
+
+  task automatic check_powers(string dir, int s, logic [127:0] h, logic [28*256-1:0] table_bits);
+    logic [127:0] want = h;
+    for (int i = 0; i < SMALL_POWERS; i++) begin
+      if (table_bits[(s*POWERS+i)*128+:128] !== want) begin
+        fail($sformatf("%s slot %0d ready with H^%0d %032h, expected %032h", dir, s, i + 1,
+                       table_bits[(s*POWERS+i)*128+:128], want));
+        return;
+      end
+      want = gf_mul(want, h);
+    end
+  endtask
+
+  always @(posedge clk)
+  if (rst_n)
+    for (int s = 0; s < 2; s++) begin
+      if (tx_ready[s] && !tx_ready_q[s]) check_powers("tx", s, tx_h_want[s], u_tx_ghs.u_pow.powers);
+      if (rx_ready[s] && !rx_ready_q[s]) check_powers("rx", s, rx_h_want[s], u_rx_ghs.u_pow.powers);
+    end
+`endif
+
   task automatic pulse_zeroize();
     @(negedge clk);
     zeroize = 1;

@@ -72,6 +72,79 @@ task automatic load_rx_at_start(int smf, int offset, bit slot, bit new_key = 0,
                    rx_start_cycle - rx_load_cycle, -offset));
 endtask
 
+// Key loads driven straight from a list, with gap idle cycles between
+// them (0 gives loads in consecutive cycles).
+typedef struct {
+  bit tx;
+  bit slot;
+  logic [255:0] key;
+  longint unsigned ctr;
+} load_t;
+
+task automatic drive_loads(load_t loads[$], int gap);
+  foreach (loads[i]) begin
+    @(negedge clk);
+    key_ld_tx = loads[i].tx;
+    key_ld_rx = !loads[i].tx;
+    key_ld_slot = loads[i].slot;
+    key_ld_key = loads[i].key;
+    key_ld_ctr = loads[i].ctr;
+    if (loads[i].tx) begin
+      tx_key[loads[i].slot] = loads[i].key;
+      exp_ctr[loads[i].slot] = loads[i].ctr;
+    end else begin
+      rx_key[loads[i].slot] = loads[i].key;
+    end
+    if (gap > 0 && i < loads.size() - 1) begin
+      @(negedge clk);
+      key_ld_tx = 0;
+      key_ld_rx = 0;
+      repeat (gap - 1) @(negedge clk);
+    end
+  end
+  @(negedge clk);
+  key_ld_tx = 0;
+  key_ld_rx = 0;
+endtask
+
+// every slot of both directions ready, within the time two hash tables take
+task automatic wait_all_ready(string what, output int cycles);
+  cycles = 0;
+  while (!(tx_ready == 2'b11 && rx_ready == 2'b11) && cycles < 4000) begin
+    @(posedge clk);
+    cycles++;
+  end
+  if (cycles >= 4000) fail($sformatf("%s: slots not ready after 4000 cycles (tx %b rx %b)", what, tx_ready, rx_ready));
+endtask
+
+// datapath reset with no traffic after it, and a fresh verdict log
+task automatic reset_quiet();
+  @(negedge clk);
+  rst_n = 0;
+  src_running = 0;
+  frames_to_send = 0;
+  src_frame = 0;
+  src_word = 0;
+  in_break = 0;
+  txin_q.delete();
+  chan_q.delete();
+  feed_q.delete();
+  rxin_q.delete();
+  rx_in_t.delete();
+  tx_smf = -1;
+  txm_next_valid = 0;
+  txm_exp_tag_valid = 0;
+  rx_have_cur = 0;
+  rx_have_done = 0;
+  verdicts.delete();
+  verdict_src.delete();
+  tx_hdr_log.delete();
+  cfg_tx_slot = 0;
+  repeat (7) @(negedge clk);
+  rst_n = 1;
+  repeat (3) @(negedge clk);
+endtask
+
 task automatic run_test(string name);
   verdict_e want[$];
   case (name)
@@ -584,6 +657,79 @@ task automatic run_test(string name);
       if (!rx_left_clear.exists(3) || !rx_left_clear[3]) fail("SMF 3 did not leave as received");
       if (verdict_src.size() == 4 && (verdict_src[2] != 4 || verdict_src[3] != 5))
         fail($sformatf("passes given to SMFs %0d and %0d, expected 4 and 5", verdict_src[2], verdict_src[3]));
+    end
+
+    // Both slots of both directions hold keys and are reloaded back to back,
+    // each list with a reload of its first slot while that slot's hash key
+    // is still being made. Six SMFs then run, two under each slot, and
+    // every tag and verdict must match the model. A datapath reset starts
+    // each gap afresh.
+    "overlap_idle": begin
+      int gaps[$] = '{0, 1, 2, 10, 50, 56, 70, 80, 200, 500, 850, 900};
+      foreach (gaps[i]) begin
+        logic [255:0] key_a = rand_key();
+        logic [255:0] key_b = rand_key();
+        int took;
+        if (i > 0) reset_quiet();
+        drive_loads('{'{1, 0, rand_key(), 1}, '{1, 1, rand_key(), 2}, '{0, 0, rand_key(), 3},
+                      '{0, 1, rand_key(), 4}}, 3);
+        wait_all_ready("first keys", took);
+        drive_loads('{'{1, 0, rand_key(), 7}, '{1, 1, key_b, 200}, '{1, 0, key_a, 100}}, gaps[i]);
+        drive_loads('{'{0, 1, rand_key(), 9}, '{0, 0, key_a, 0}, '{0, 1, key_b, 0}}, gaps[i]);
+        repeat (2) @(posedge clk);
+        if (tx_ctr0 != 100 || tx_ctr1 != 200 || rx_floor0 != 0 || rx_floor1 != 0)
+          fail($sformatf("gap %0d: counters %0d %0d floors %0d %0d after the loads", gaps[i], tx_ctr0, tx_ctr1,
+                         rx_floor0, rx_floor1));
+        wait_all_ready($sformatf("gap %0d", gaps[i]), took);
+        $display("tb_sec overlap_idle: gap %0d, every slot ready %0d cycles after the last load", gaps[i], took + 3);
+        frames_to_send = 16 * 6;
+        src_running = 1;
+        wait_frame(16 * 2 + 3);
+        cfg_tx_slot = 1;
+        drain();
+        want.delete();
+        clean_run(want, 6);
+        expect_verdicts(want);
+        if (tx_hdr_log.size() != 6 || tx_hdr_log[1][63] != 0 || tx_hdr_log[2][63] != 1)
+          fail($sformatf("gap %0d: %0d headers, slot 1 not named from the third", gaps[i], tx_hdr_log.size()));
+      end
+    end
+
+    // In traffic the standby slot of each direction is loaded twice with
+    // the given gap, the second load landing while the first is still being
+    // made, and the switch to it is requested at the first load. The switch
+    // takes effect at the first header after the slot is ready, and no SMF
+    // may fail on the way.
+    "overlap_traffic": begin
+      int gaps[$] = '{0, 1, 30, 60, 75, 300, 700, 900};
+      bit active = 0;
+      start_both(0);
+      load_key(1, 1, rand_key(), 64'd50);
+      load_key(0, 1, tx_key[1], 64'd0);
+      frames_to_send = 16 * (2 * gaps.size() + 4);
+      src_running = 1;
+      foreach (gaps[i]) begin
+        logic [255:0] key = rand_key();
+        bit standby = !active;
+        wait_frame(16 * (2 * i + 2) + 2);
+        fork
+          drive_loads('{'{1, standby, rand_key(), 5}, '{1, standby, key, 1000 * (i + 1)}, '{0, standby, rand_key(), 6},
+                        '{0, standby, key, 0}}, gaps[i]);
+          begin
+            @(negedge clk);
+            cfg_tx_slot = standby;
+          end
+        join
+        active = standby;
+      end
+      drain();
+      want.delete();
+      clean_run(want, 2 * gaps.size() + 4);
+      expect_verdicts(want);
+      foreach (gaps[i])
+      if (tx_hdr_log.size() > 2 * i + 3 && tx_hdr_log[2*i+2][63] != (i % 2 == 0))
+        fail($sformatf("header %0d names slot %0d, expected the slot loaded at gap %0d", 2 * i + 2,
+                       tx_hdr_log[2*i+2][63], gaps[i]));
     end
 
     default: fail($sformatf("no test named %s", name));
