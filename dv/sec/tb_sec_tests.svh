@@ -681,7 +681,8 @@ task automatic run_test(string name);
           fail($sformatf("gap %0d: counters %0d %0d floors %0d %0d after the loads", gaps[i], tx_ctr0, tx_ctr1,
                          rx_floor0, rx_floor1));
         wait_all_ready($sformatf("gap %0d", gaps[i]), took);
-        $display("tb_sec overlap_idle: gap %0d, every slot ready %0d cycles after the last load", gaps[i], took + 3);
+        $display("tb_sec overlap_idle: gap %0d, every slot ready %0d cycles after the last load", gaps[i],
+                 cycle - rx_load_cycle);
         frames_to_send = 16 * 6;
         src_running = 1;
         wait_frame(16 * 2 + 3);

@@ -144,9 +144,11 @@ module kd_aes (
       for (lane = 0; lane < KD_AES_LANES; lane = lane + 1) begin
         if (aes_out_hash[lane]) begin
           aes_hash_flight[aes_out_slot[lane]] <= 1'b0;
-          slot_ready[aes_out_slot[lane]]      <= 1'b1;
         end
       end
+      // Ready a cycle after the hash key leaves, when the GHASH table has dropped its ready
+      // for the old key, so that the AND of the two never shows a reloaded slot's old table.
+      if (hkey_valid) slot_ready[hkey_slot] <= 1'b1;
       if (key_ld) begin
         aes_hash_pending[key_ld_slot] <= 1'b0;
         aes_hash_flight[key_ld_slot]  <= 1'b0;

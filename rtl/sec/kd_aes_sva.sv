@@ -70,9 +70,16 @@ module kd_aes_sva #(
       key_ld_slot
   )] && busy);
 
-  // the hash key leaves only for a slot that becomes ready with it
+  // The hash key leaves while its slot is still not ready, and the slot turns ready in the next
+  // cycle unless a load of it or a zeroize comes first.
+  a_hkey_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) hkey_valid |-> !slot_ready[hkey_slot]);
+
   a_hkey_marks_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) hkey_valid |-> slot_ready[hkey_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hkey_valid && !zeroize && !(key_ld && key_ld_slot == hkey_slot) |=> slot_ready[$past(
+      hkey_slot
+  )]);
 
   a_hkey_zero_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !hkey_valid |-> hkey == '0);
