@@ -272,6 +272,14 @@ A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect w
 
 A receive key load is never refused for its slot, because the far end picks the slot in use.
 
+``ZEROIZE`` clears keys only. The transmit counters and receive floors keep their values, and a snapshot
+after a zeroize still reads them in ``TX_CTR0`` to ``RX_FLOOR1``. This is safe because no SMF is
+encrypted or decrypted under an empty slot, so the kept values are never used as they stand, and the
+next load of a slot sets its counter or floor from ``LOAD_CTR``. Keeping them lets software read the
+last counter and floor and give them back when it loads the same key again, so that no counter repeats
+under that key and a recorded SMF still fails the replay rule. A datapath reset, unlike a zeroize,
+clears them.
+
 Keys
 ~~~~
 
@@ -287,6 +295,36 @@ receive slot.
 For example, to load a transmit key into slot 1 with a starting counter of 5 while slot 0 is active,
 write ``KEY0`` to ``KEY7``, then 5 to ``LOAD_CTR_LO`` and 0 to ``LOAD_CTR_HI``, then 0x00000204 to
 ``CMD``, and wait for ``CMD_BUSY`` and ``TX_KEY_BUSY`` to clear and ``TX_SLOT_READY`` bit 1 to set.
+
+A load runs in two steps in the datapath. The key expansion and the hash key H = E(K, 0) take about 75
+``clk`` cycles, during which ``TX_KEY_BUSY`` or ``RX_KEY_BUSY`` is set. The powers of H for the GHASH
+merge then take about 780 cycles more, and only then does the slot read ready, about 860 cycles (1.7
+frames) after the load. In between, the slot reads neither busy nor ready. Each direction makes one
+table of powers at a time, so when both slots of a direction wait, slot 0 goes first, and a slot reads
+ready at most about 1,650 cycles after the last load of its direction. A load is complete when its slot
+reads ready, and a slot never reads ready with the hash key of an earlier key.
+
+A further load of the same direction during the busy time is refused (see Commands). Once the busy bit
+has cleared, further loads are accepted while the slot is still not ready:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Further load
+     - Result
+   * - The same slot
+     - The earlier key and its hash key are dropped. The slot ends with the later key and its
+       counter or floor, and reads ready about 860 cycles after the later load
+   * - The other slot of the same direction
+     - Both loads complete. Each slot ends with its own key, hash key and counter or floor, and the
+       table of the later slot is made after that of the earlier one (about 780 cycles apart)
+   * - The active transmit slot
+     - Refused once the slot is ready. While it is still loading, it is taken as a load of the same
+       slot
+
+A ``TX_SLOT`` change to a slot that is still loading takes effect at the first header sent after the slot
+reads ready, and a receive load of the standby slot in traffic costs no SMF.
 
 STATUS
 ~~~~~~

@@ -145,6 +145,15 @@ task automatic reset_quiet();
   repeat (3) @(negedge clk);
 endtask
 
+// the requested slot and whether it was ready at each header choice
+bit pick_cfg[$];
+bit pick_ready[$];
+always @(posedge clk)
+if (rst_n && u_tx.hdr_take) begin
+  pick_cfg.push_back(cfg_tx_slot);
+  pick_ready.push_back(tx_ready[cfg_tx_slot]);
+end
+
 task automatic run_test(string name);
   verdict_e want[$];
   case (name)
@@ -731,6 +740,55 @@ task automatic run_test(string name);
       if (tx_hdr_log.size() > 2 * i + 3 && tx_hdr_log[2*i+2][63] != (i % 2 == 0))
         fail($sformatf("header %0d names slot %0d, expected the slot loaded at gap %0d", 2 * i + 2,
                        tx_hdr_log[2*i+2][63], gaps[i]));
+    end
+
+    // The standby slot of each direction is loaded twice in frame 13, the
+    // second load landing while the first is still being made, and the
+    // switch is requested with the first load. A header names the requested
+    // slot only when it was ready at the header choice, else the old one,
+    // and no SMF fails. Rounds are three SMFs apart, because the switch can
+    // come an SMF late and the receiver must have given the verdict of the
+    // last SMF under a slot before that slot is loaded again.
+    "overlap_switch": begin
+      int gaps[$] = '{0, 60, 400};
+      bit active = 0;
+      start_both(0);
+      load_key(1, 1, rand_key(), 64'd50);
+      load_key(0, 1, tx_key[1], 64'd0);
+      frames_to_send = 16 * (3 * gaps.size() + 4);
+      src_running = 1;
+      foreach (gaps[i]) begin
+        logic [255:0] key = rand_key();
+        bit standby = !active;
+        wait_frame(16 * (3 * i + 2) + 13);
+        fork
+          drive_loads('{'{1, standby, rand_key(), 5}, '{1, standby, key, 1000 * (i + 1)}, '{0, standby, rand_key(), 6},
+                        '{0, standby, key, 0}}, gaps[i]);
+          begin
+            @(negedge clk);
+            cfg_tx_slot = standby;
+          end
+        join
+        active = standby;
+      end
+      drain();
+      want.delete();
+      clean_run(want, 3 * gaps.size() + 4);
+      expect_verdicts(want);
+      if (tx_hdr_log.size() != pick_cfg.size()) begin
+        fail($sformatf("%0d headers sent for %0d header choices", tx_hdr_log.size(), pick_cfg.size()));
+      end else begin
+        int late = 0;
+        for (int j = 1; j < tx_hdr_log.size(); j++) begin
+          bit want_slot = pick_ready[j] ? pick_cfg[j] : tx_hdr_log[j-1][63];
+          if (tx_hdr_log[j][63] != want_slot)
+            fail($sformatf("header %0d names slot %0d, expected %0d (requested %0d, ready %0d)", j,
+                           tx_hdr_log[j][63], want_slot, pick_cfg[j], pick_ready[j]));
+          if (!pick_ready[j]) late++;
+        end
+        $display("tb_sec overlap_switch: %0d of %0d header choices met a requested slot still loading", late,
+                 tx_hdr_log.size());
+      end
     end
 
     default: fail($sformatf("no test named %s", name));

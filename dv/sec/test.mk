@@ -3,7 +3,7 @@
 SEC_TESTS := basic full switch rxload rxload_phase secure_on forge_hunt forge_sync forge_switch replay dup nokey empty_slot stale_slot zeroize \
              break break_tag loss reload reset inj_tag rxload_start \
              fallback_early fallback_late jump ecc_single ecc_tx ecc_rx ecc_both ecc_sideband realign_end \
-             short_gap overlap_idle overlap_traffic
+             short_gap overlap_idle overlap_traffic overlap_switch
 
 # both controllers start from random register values
 SEC_RAND := $(call kd_rand_init,1,kd_sec_tx) --two-state-module kd_sec_rx
