@@ -302,7 +302,8 @@ merge then take about 780 cycles more, and only then does the slot read ready, a
 frames) after the load. In between, the slot reads neither busy nor ready. Each direction makes one
 table of powers at a time, so when both slots of a direction wait, slot 0 goes first, and a slot reads
 ready at most about 1,650 cycles after the last load of its direction. A load is complete when its slot
-reads ready, and a slot never reads ready with the hash key of an earlier key.
+reads ready, and a slot never reads ready with the hash key of an earlier key. These figures were
+measured by ``make test-sec-real-overlap_idle``.
 
 A further load of the same direction during the busy time is refused (see Commands). Once the busy bit
 has cleared, further loads are accepted while the slot is still not ready:
@@ -315,16 +316,19 @@ has cleared, further loads are accepted while the slot is still not ready:
      - Result
    * - The same slot
      - The earlier key and its hash key are dropped. The slot ends with the later key and its
-       counter or floor, and reads ready about 860 cycles after the later load
+       counter or floor, and reads ready as after a single load of the later key
    * - The other slot of the same direction
-     - Both loads complete. Each slot ends with its own key, hash key and counter or floor, and the
-       table of the later slot is made after that of the earlier one (about 780 cycles apart)
+     - Both loads complete. Each slot ends with its own key, hash key and counter or floor. When the
+       earlier table is still being made, the later one follows it, about 780 cycles later
    * - The active transmit slot
      - Refused once the slot is ready. While it is still loading, it is taken as a load of the same
        slot
 
 A ``TX_SLOT`` change to a slot that is still loading takes effect at the first header sent after the slot
-reads ready, and a receive load of the standby slot in traffic costs no SMF.
+reads ready, and a receive load of the standby slot in traffic costs no SMF. After the far end has
+switched away from a receive slot, software should reload that slot only once the verdict of the last
+SMF under it has come (frame 1 of the next SMF), because a load of a slot gives the no-key verdict to an
+SMF under it that is still waiting for its tag.
 
 STATUS
 ~~~~~~

@@ -671,8 +671,9 @@ task automatic run_test(string name);
     // Both slots of both directions hold keys and are reloaded back to back,
     // each list with a reload of its first slot while that slot's hash key
     // is still being made. Six SMFs then run, two under each slot, and
-    // every tag and verdict must match the model. A datapath reset starts
-    // each gap afresh.
+    // every tag and verdict must match the model. A zeroize must then leave
+    // the counters and floors as they were, and a datapath reset starts each
+    // gap afresh.
     "overlap_idle": begin
       int gaps[$] = '{0, 1, 2, 10, 50, 56, 70, 80, 200, 500, 850, 900};
       foreach (gaps[i]) begin
@@ -702,6 +703,16 @@ task automatic run_test(string name);
         expect_verdicts(want);
         if (tx_hdr_log.size() != 6 || tx_hdr_log[1][63] != 0 || tx_hdr_log[2][63] != 1)
           fail($sformatf("gap %0d: %0d headers, slot 1 not named from the third", gaps[i], tx_hdr_log.size()));
+
+        // zeroize empties the slots and leaves the counters and floors
+        begin
+          logic [255:0] kept = {tx_ctr0, tx_ctr1, rx_floor0, rx_floor1};
+          pulse_zeroize();
+          repeat (3) @(posedge clk);
+          if (tx_ready != 0 || rx_ready != 0) fail($sformatf("gap %0d: a slot still ready after zeroize", gaps[i]));
+          if ({tx_ctr0, tx_ctr1, rx_floor0, rx_floor1} != kept)
+            fail($sformatf("gap %0d: zeroize changed the counters or floors", gaps[i]));
+        end
       end
     end
 
