@@ -675,24 +675,27 @@ task automatic run_test(string name);
     // the counters and floors as they were, and a datapath reset starts each
     // gap afresh.
     "overlap_idle": begin
-      int gaps[$] = '{0, 1, 2, 10, 50, 56, 70, 80, 200, 500, 850, 900};
+      int gaps[$] = '{0, 1, 2, 10, 50, 52, 53, 54, 56, 70, 80, 200, 500, 850, 900};
       foreach (gaps[i]) begin
         logic [255:0] key_a = rand_key();
         logic [255:0] key_b = rand_key();
         int took;
+        longint unsigned busy;
         if (i > 0) reset_quiet();
         drive_loads('{'{1, 0, rand_key(), 1}, '{1, 1, rand_key(), 2}, '{0, 0, rand_key(), 3},
                       '{0, 1, rand_key(), 4}}, 3);
         wait_all_ready("first keys", took);
         drive_loads('{'{1, 0, rand_key(), 7}, '{1, 1, key_b, 200}, '{1, 0, key_a, 100}}, gaps[i]);
         drive_loads('{'{0, 1, rand_key(), 9}, '{0, 0, key_a, 0}, '{0, 1, key_b, 0}}, gaps[i]);
+        while (rx_busy) @(posedge clk);
+        busy = cycle - rx_load_cycle;
         repeat (2) @(posedge clk);
         if (tx_ctr0 != 100 || tx_ctr1 != 200 || rx_floor0 != 0 || rx_floor1 != 0)
           fail($sformatf("gap %0d: counters %0d %0d floors %0d %0d after the loads", gaps[i], tx_ctr0, tx_ctr1,
                          rx_floor0, rx_floor1));
         wait_all_ready($sformatf("gap %0d", gaps[i]), took);
-        $display("tb_sec overlap_idle: gap %0d, every slot ready %0d cycles after the last load", gaps[i],
-                 cycle - rx_load_cycle);
+        $display("tb_sec overlap_idle: gap %0d, receive busy %0d cycles and every slot ready %0d cycles after the last load",
+                 gaps[i], busy, cycle - rx_load_cycle);
         frames_to_send = 16 * 6;
         src_running = 1;
         wait_frame(16 * 2 + 3);

@@ -65,7 +65,7 @@ module kd_aes (
 
   integer                    lane;
 
-  assign busy = aes_key_busy || (|aes_hash_pending) || (|aes_hash_flight);
+  assign busy = aes_key_busy || aes_done_valid || (|aes_hash_pending) || (|aes_hash_flight);
 
   kd_aes_keys u_keys (
       .clk        (clk),

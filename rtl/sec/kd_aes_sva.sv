@@ -81,6 +81,17 @@ module kd_aes_sva #(
       hkey_slot
   )]);
 
+  // busy holds from a load until its hash key leaves, with no gap between the steps
+  logic busy_q;
+  logic zeroize_q;
+  always_ff @(posedge clk) begin
+    busy_q <= busy;
+    zeroize_q <= zeroize;
+  end
+
+  a_busy_until_hkey :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q && !busy |-> hkey_valid || zeroize_q);
+
   a_hkey_zero_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !hkey_valid |-> hkey == '0);
 
