@@ -299,11 +299,11 @@ write ``KEY0`` to ``KEY7``, then 5 to ``LOAD_CTR_LO`` and 0 to ``LOAD_CTR_HI``, 
 A load runs in two steps in the datapath. The key expansion and the hash key H = E(K, 0) take about 70
 ``clk`` cycles, during which ``TX_KEY_BUSY`` or ``RX_KEY_BUSY`` is set without a break. The powers of H
 for the GHASH merge then take about 780 cycles more, and only then does the slot read ready, about 855
-cycles (1.7 frames) after the load. In between, the slot reads neither busy nor ready. Each direction makes one
-table of powers at a time, so when both slots of a direction wait, slot 0 goes first, and a slot reads
-ready at most about 1,650 cycles after the last load of its direction. A load is complete when its slot
-reads ready, and a slot never reads ready with the hash key of an earlier key. These figures were
-measured by ``make test-sec-real-overlap_idle``.
+cycles (1.7 frames) after the load. In between, the slot reads neither busy nor ready. Each direction
+makes one table of powers at a time, so when both slots of a direction wait, slot 0 goes first, and a
+slot reads ready at most about 1,650 cycles after the last load of its direction. A load is complete
+when its slot reads ready, and a slot never reads ready with the hash key of an earlier key. These
+figures were measured by ``make test-sec-real-overlap_idle``.
 
 A further load of the same direction during the busy time is refused (see Commands). Once the busy bit
 has cleared, further loads are accepted while the slot is still not ready:
