@@ -48,9 +48,23 @@
   localparam int RX_STATE_SYNC = 1;
 
   int campaign_faults = 40;
+
+  // fault intervals
+  localparam int GAP_MIN_NS = 2000;
+  localparam int GAP_MAX_NS = 15000;
+
+  // +DECK: the faults at the shortest interval and a key switch per receiver state and direction,
+  // the shortest campaign that fills every bin
+  bit deck = 0;
+  int deck_slot[2];
+  bit deck_switching[2] = '{0, 0};
+  bit deck_lane_cut_done[2] = '{0, 0};
+  int switches_seen[2] = '{0, 0};
+
   int fault_hits[FAULT_KINDS][2];
   int lane_hits[LANE_KINDS][LANE_GROUPS];
   int switch_hits[2][3];
+  int receiver_state[2] = '{AT_SYNC, AT_SYNC};
   int lane_deck[LANE_KINDS][$];
 
   // SECDED injections per instance (0 A, 1 B): deskew, row buffer, transmit and receive delay
@@ -187,6 +201,62 @@
     lane_hits[lane_kind][lane/LANE_GROUP_SIZE]++;
   endfunction
 
+  // one key switch at a time in each direction
+  task automatic claim_switch(input int direction);
+    while (deck_switching[direction]) @(posedge tb_otne.clk);
+    deck_switching[direction] = 1;
+  endtask
+
+  task automatic wait_switch_seen(input int direction, input int seen, input int limit_cycles);
+    longint start = tb_otne.cycle;
+    while (switches_seen[direction] == seen && tb_otne.cycle - start < limit_cycles)
+      @(posedge tb_otne.clk);
+  endtask
+
+  // The cut starts with the loads of a key switch early in an SMF, so the switch comes at the
+  // start of the next SMF, and lasts until the line monitor sees it. An all-lane cut has reached
+  // LOF by then and a one-lane cut keeps the receiver in recovery. The cut stays within the 5 to
+  // 30 us of the campaign's other cuts. A one-lane cut waits for LOF to clear, because the lanes
+  // cannot align with one of them cut and LOF would then last over the switch.
+  task automatic cut_over_switch(input int number, input int direction, input int lane);
+    int seen;
+    longint start;
+    string where;
+    claim_switch(direction);
+    if (lane >= 0) while (receiver_state[direction] == AT_LOF) @(posedge tb_otne.clk);
+    while (channel_mfas(direction) % SMF_FRAMES > 3) @(posedge tb_otne.clk);
+    seen = switches_seen[direction];
+    where = lane < 0 ? "all lanes" : $sformatf("lane %0d", lane);
+    report_fault(number, direction, {"cut on ", where, " from the key load until the switch"});
+    for (int p = 0; p < LANES; p++) if (lane < 0 || p == lane) channel_cut(direction, p, 1);
+    start = tb_otne.cycle;
+    fork
+      switch_key(direction == 0, 0, deck_slot[direction]);
+      begin
+        repeat (5000 * 425 / 1000) @(posedge tb_otne.clk);
+        wait_switch_seen(direction, seen, (30000 - 5000) * 425 / 1000);
+        for (int p = 0; p < LANES; p++) if (lane < 0 || p == lane) channel_cut(direction, p, 0);
+        $display("campaign fault %0d: cut over after %.1f us", number,
+                 (tb_otne.cycle - start) / 425.0);
+      end
+    join
+    deck_switching[direction] = 0;
+  endtask
+
+  // the last switch of a direction, once its receiver is back in Sync
+  int sync_switches_done = 0;
+
+  task automatic switch_in_sync(input int direction);
+    int seen;
+    claim_switch(direction);
+    while (receiver_state[direction] != AT_SYNC) @(posedge tb_otne.clk);
+    seen = switches_seen[direction];
+    switch_key(direction == 0, 0, deck_slot[direction]);
+    wait_switch_seen(direction, seen, 8 * CYCLES_PER_FRAME);
+    deck_switching[direction] = 0;
+    sync_switches_done++;
+  endtask
+
   // one fault, run in its own thread
   task automatic campaign_fault(input int number, input int kind, input int direction);
     string what;
@@ -236,6 +306,12 @@
         string timing = "";
         lane = all ? -1 : next_lane(2);
         if (!all) count_lane_fault(2, lane);
+        if (deck && (all || !deck_lane_cut_done[direction])) begin
+          if (!all) deck_lane_cut_done[direction] = 1;
+          cut_over_switch(number, direction, lane);
+          faults_running--;
+          return;
+        end
 
         // The first all-lane cut of a direction starts at the next key load towards its receiver
         // and lasts 30 us, so that the switch which follows lands in LOF. Left to chance, few
@@ -458,8 +534,6 @@
   endtask
 
   // receiver state once a frame, and the switches as they reach the receiver
-  int receiver_state[2] = '{AT_SYNC, AT_SYNC};
-
   task automatic watch_receiver(input int direction);
     logic [31:0] status;
     while (campaign_running) begin
@@ -492,6 +566,7 @@
       header_valid = direction == 0 ? tb_otne.u_mon_a.cur_hdr_valid : tb_otne.u_mon_b.cur_hdr_valid;
       if (mfas % SMF_FRAMES != 0 || !header_valid) continue;
       if (slot >= 0 && header_slot != slot) begin
+        switches_seen[direction]++;
         cov_switch_direction = direction;
         cov_switch_state = receiver_state[direction];
         switches_cg.sample();
@@ -527,6 +602,9 @@
     longint last_end;
     logic [31:0] status;
 
+    deck = $test$plusargs("DECK");
+    deck_slot = '{tx_slot_ab, tx_slot_ba};
+
     // every kind once in each direction, the faults of one lane twice, the rest drawn at random
     for (int d = 0; d < 2; d++)
     for (int k = 0; k < FAULT_KINDS; k++) begin
@@ -561,7 +639,7 @@
     tb_otne.u_mon_a.expect_slot = -1;
     tb_otne.u_mon_b.expect_slot = -1;
     campaign_running = 1;
-    switches = 1000;
+    switches = deck ? 0 : 1000;
     fork
       rotate_keys(1, 36);
       rotate_keys(0, 44);
@@ -577,7 +655,8 @@
       int number = n + 1;
       int kind = plan_kind[n];
       int direction = plan_direction[n];
-      repeat ($urandom_range(2000, 15000) * 425 / 1000) @(posedge tb_otne.clk);
+      if (deck) repeat (GAP_MIN_NS * 425 / 1000) @(posedge tb_otne.clk);
+      else repeat ($urandom_range(GAP_MIN_NS, GAP_MAX_NS) * 425 / 1000) @(posedge tb_otne.clk);
       faults_running++;
       fork
         campaign_fault(number, kind, direction);
@@ -586,8 +665,17 @@
     wait (faults_running == 0);
     last_end = tb_otne.cycle;
     switches = 0;
-    $display("campaign: last fault over at cycle %0d, key rotation stops after its current switch",
-             last_end);
+    if (deck) begin
+      $display("campaign: last fault over at cycle %0d, one more key switch each way in Sync",
+               last_end);
+      fork
+        switch_in_sync(0);
+        switch_in_sync(1);
+      join_none
+    end else begin
+      $display("campaign: last fault over at cycle %0d, key rotation stops after its current switch",
+               last_end);
+    end
 
     // both directions back to Sync with passing verdicts, then exact again
     fork
@@ -599,6 +687,7 @@
       fail($sformatf("no two passing verdicts %s within 96 frames after the last fault",
                      direction_name(d)));
     wait (rotations_done == 2);
+    if (deck) wait (sync_switches_done == 2);
     $display("campaign: ODU-LCK words left unseen by the line monitors, A %0d, B %0d",
              tb_otne.u_mon_a.lck_words_allowed, tb_otne.u_mon_b.lck_words_allowed);
     tb_otne.u_mon_a.lck_words_allowed = 0;
@@ -665,8 +754,12 @@
       $display("  %s %3d %3d %3d", padded(direction_name(d)), switch_hits[d][AT_SYNC],
                switch_hits[d][AT_RECOVERY], switch_hits[d][AT_LOF]);
     end
-    if (switch_hits[0][AT_LOF] + switch_hits[1][AT_LOF] == 0) empty++;
-    if (switch_hits[0][AT_RECOVERY] + switch_hits[1][AT_RECOVERY] == 0) empty++;
+    if (deck) begin
+      foreach (switch_hits[d, state]) if (switch_hits[d][state] == 0) empty++;
+    end else begin
+      if (switch_hits[0][AT_LOF] + switch_hits[1][AT_LOF] == 0) empty++;
+      if (switch_hits[0][AT_RECOVERY] + switch_hits[1][AT_RECOVERY] == 0) empty++;
+    end
     if (empty > 0) fail($sformatf("%0d coverage bins of the campaign are empty", empty));
     for (int d = 0; d < 2; d++)
     $display(

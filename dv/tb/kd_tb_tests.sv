@@ -99,58 +99,60 @@ module kd_tb_tests;
   endtask
 
   // load the standby slot at the receiver, then the transmitter, and switch to it
+  task automatic switch_key(input bit from_a, input int gap_frames, inout int slot);
+    logic [31:0] status;
+    logic [255:0] key = random_key();
+    longint unsigned start = {1'b0, 31'($urandom()), 32'($urandom())} + 1;
+    int next = 1 - slot;
+    repeat (gap_frames * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
+
+    // +LOAD_PHASE=f: start the loads when the receiving client has just delivered frame f of an SMF
+    if (load_phase >= 0)
+      while ((from_a ? tb_otne.u_sb_ab.last_mfas : tb_otne.u_sb_ba.last_mfas) % 16 != load_phase)
+        @(posedge tb_otne.clk);
+    $display("%s to %s: loading slot %0d at both ends from cycle %0d", from_a ? "A" : "B",
+             from_a ? "B" : "A", next, tb_otne.cycle);
+    if (from_a) tb_otne.u_apb_b.read(tb_otne.u_apb_b.STATUS, status);
+    else tb_otne.u_apb_a.read(tb_otne.u_apb_a.STATUS, status);
+    $display("%s to %s: receiver STATUS %08h before the load (RX_SLOT_ACTIVE %0d, RX_STATE %0d)",
+             from_a ? "A" : "B", from_a ? "B" : "A", status, status[11], status[17:16]);
+    if (from_a) begin
+      tb_otne.u_mon_a.set_key(next, key, start);
+      tb_otne.u_mon_a.load_far_key(next, key, start - 1);
+      tb_otne.u_apb_b.load_key(1, next, key, start - 1);
+      $display("A to B: B receive slot %0d loaded, cycle %0d, B client last delivered MFAS %02x",
+               next, tb_otne.cycle, tb_otne.u_sb_ab.last_mfas);
+      if (rx_load_only) return;
+      tb_otne.u_apb_a.load_key(0, next, key, start);
+      $display("A to B: A transmit slot %0d loaded, cycle %0d", next, tb_otne.cycle);
+      tb_otne.u_apb_a.write(tb_otne.u_apb_a.CTRL,
+                            ctrl_base | (next << tb_otne.u_apb_a.CTRL_TX_SLOT));
+      tb_otne.u_apb_a.wait_status(1 << tb_otne.u_apb_a.ST_TX_SLOT_ACTIVE,
+                                  next << tb_otne.u_apb_a.ST_TX_SLOT_ACTIVE, 20000,
+                                  "transmit slot switch");
+    end else begin
+      tb_otne.u_mon_b.set_key(next, key, start);
+      tb_otne.u_mon_b.load_far_key(next, key, start - 1);
+      tb_otne.u_apb_a.load_key(1, next, key, start - 1);
+      $display("B to A: A receive slot %0d loaded, cycle %0d, A client last delivered MFAS %02x",
+               next, tb_otne.cycle, tb_otne.u_sb_ba.last_mfas);
+      if (rx_load_only) return;
+      tb_otne.u_apb_b.load_key(0, next, key, start);
+      $display("B to A: B transmit slot %0d loaded, cycle %0d", next, tb_otne.cycle);
+      tb_otne.u_apb_b.write(tb_otne.u_apb_b.CTRL,
+                            ctrl_base | (next << tb_otne.u_apb_b.CTRL_TX_SLOT));
+      tb_otne.u_apb_b.wait_status(1 << tb_otne.u_apb_b.ST_TX_SLOT_ACTIVE,
+                                  next << tb_otne.u_apb_b.ST_TX_SLOT_ACTIVE, 20000,
+                                  "transmit slot switch");
+    end
+    $display("%s now sends under slot %0d (counter %0h) seen at cycle %0d", from_a ? "A" : "B",
+             next, start, tb_otne.cycle);
+    slot = next;
+  endtask
+
   task automatic rotate_keys(input bit from_a, input int gap_frames);
     int slot = from_a ? tx_slot_ab : tx_slot_ba;
-    logic [31:0] status;
-    for (int n = 0; n < switches; n++) begin
-      logic [255:0] key = random_key();
-      longint unsigned start = {1'b0, 31'($urandom()), 32'($urandom())} + 1;
-      int next = 1 - slot;
-      repeat (gap_frames * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
-
-      // +LOAD_PHASE=f: start the loads when the receiving client has just delivered frame f of an SMF
-      if (load_phase >= 0)
-        while ((from_a ? tb_otne.u_sb_ab.last_mfas : tb_otne.u_sb_ba.last_mfas) % 16 != load_phase)
-        @(posedge tb_otne.clk);
-      $display("%s to %s: loading slot %0d at both ends from cycle %0d", from_a ? "A" : "B",
-               from_a ? "B" : "A", next, tb_otne.cycle);
-      if (from_a) tb_otne.u_apb_b.read(tb_otne.u_apb_b.STATUS, status);
-      else tb_otne.u_apb_a.read(tb_otne.u_apb_a.STATUS, status);
-      $display("%s to %s: receiver STATUS %08h before the load (RX_SLOT_ACTIVE %0d, RX_STATE %0d)",
-               from_a ? "A" : "B", from_a ? "B" : "A", status, status[11], status[17:16]);
-      if (from_a) begin
-        tb_otne.u_mon_a.set_key(next, key, start);
-        tb_otne.u_mon_a.load_far_key(next, key, start - 1);
-        tb_otne.u_apb_b.load_key(1, next, key, start - 1);
-        $display("A to B: B receive slot %0d loaded, cycle %0d, B client last delivered MFAS %02x",
-                 next, tb_otne.cycle, tb_otne.u_sb_ab.last_mfas);
-        if (rx_load_only) continue;
-        tb_otne.u_apb_a.load_key(0, next, key, start);
-        $display("A to B: A transmit slot %0d loaded, cycle %0d", next, tb_otne.cycle);
-        tb_otne.u_apb_a.write(tb_otne.u_apb_a.CTRL,
-                              ctrl_base | (next << tb_otne.u_apb_a.CTRL_TX_SLOT));
-        tb_otne.u_apb_a.wait_status(1 << tb_otne.u_apb_a.ST_TX_SLOT_ACTIVE,
-                                    next << tb_otne.u_apb_a.ST_TX_SLOT_ACTIVE, 20000,
-                                    "transmit slot switch");
-      end else begin
-        tb_otne.u_mon_b.set_key(next, key, start);
-        tb_otne.u_mon_b.load_far_key(next, key, start - 1);
-        tb_otne.u_apb_a.load_key(1, next, key, start - 1);
-        $display("B to A: A receive slot %0d loaded, cycle %0d, A client last delivered MFAS %02x",
-                 next, tb_otne.cycle, tb_otne.u_sb_ba.last_mfas);
-        if (rx_load_only) continue;
-        tb_otne.u_apb_b.load_key(0, next, key, start);
-        $display("B to A: B transmit slot %0d loaded, cycle %0d", next, tb_otne.cycle);
-        tb_otne.u_apb_b.write(tb_otne.u_apb_b.CTRL,
-                              ctrl_base | (next << tb_otne.u_apb_b.CTRL_TX_SLOT));
-        tb_otne.u_apb_b.wait_status(1 << tb_otne.u_apb_b.ST_TX_SLOT_ACTIVE,
-                                    next << tb_otne.u_apb_b.ST_TX_SLOT_ACTIVE, 20000,
-                                    "transmit slot switch");
-      end
-      $display("%s now sends under slot %0d (counter %0h) seen at cycle %0d", from_a ? "A" : "B",
-               next, start, tb_otne.cycle);
-      slot = next;
-    end
+    for (int n = 0; n < switches; n++) switch_key(from_a, gap_frames, slot);
     rotations_done++;
   endtask
 
