@@ -36,7 +36,7 @@ $(eval $(call kd_tb_test,recovery-low,10,+TEST=recovery +PHASE_FIRST=0 +PHASE_CO
 $(eval $(call kd_tb_test,recovery-high,11,+TEST=recovery +PHASE_FIRST=8 +PHASE_COUNT=8,+PHASE_COUNT=1))
 
 # seeded fault campaign over both directions, every fault kind in each
-$(eval $(call kd_tb_test,campaign,12,+TEST=campaign +FAULTS=40,+FAULTS=8))
+$(eval $(call kd_tb_test,campaign,12,+TEST=campaign +FAULTS=40,+DECK +FAULTS=34 +SMFS=1))
 
 # the campaign on further seeds, outside make test (make -k -j2 campaign-seeds CAMPAIGN_SEEDS="...")
 CAMPAIGN_SEEDS ?= 101 102 103 104
