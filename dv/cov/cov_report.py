@@ -211,6 +211,13 @@ def check_crosses(group, bins):
     return failures
 
 
+def bin_order(item):
+    """Coverpoints ahead of crosses, and kind[2] ahead of kind[10]."""
+    (point, name), (_, crossed) = item
+    return (bool(crossed), point,
+            [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)])
+
+
 def check_covergroups(plan, groups):
     """List every bin of the test plan's covergroups; return the failures."""
     failures = []
@@ -224,10 +231,10 @@ def check_covergroups(plan, groups):
             continue
         empty = [key for key, (count, _) in bins.items() if not count]
         print(f"  {group}: {len(bins) - len(empty)} of {len(bins)} bins hit")
-        for (point, name), (count, crossed) in sorted(bins.items(),
-                                                      key=lambda item: (bool(item[1][1]), item[0])):
+        for (point, name), (count, crossed) in sorted(bins.items(), key=bin_order):
             print(f"    {'hit ' if count else 'MISS'} {count:10} {point}.{name}{' (cross)' if crossed else ''}")
-        failures += [f"{group} bin {point}.{name} was never hit" for point, name in sorted(empty)]
+        if empty:
+            failures.append(f"{group} has {len(empty)} of its {len(bins)} bins never hit")
         failures += check_crosses(group, bins)
     return failures, len(wanted)
 
