@@ -46,6 +46,11 @@ campaign-seeds: $(addprefix campaign-seed-,$(CAMPAIGN_SEEDS))
 campaign-seed-%: model-lib
 	$(call kd_sim,dv/tb/tb.f,tb_otne,$*,+TEST=campaign +FAULTS=40 $(call kd_rand_init,$*,kd_otne),$(BUILD)/tb/campaign_seed_$*.log)
 
+# the deck campaign of the coverage run, in the simulator on the same seed (make campaign-deck)
+.PHONY: campaign-deck
+campaign-deck: model-lib
+	$(call kd_sim,dv/tb/tb.f,tb_otne,12,$(tb_cov_args_campaign) $(tb_args_campaign) $(call kd_rand_init,12,kd_otne),$(BUILD)/tb/campaign_deck.log)
+
 # corner cases of the requirements, and the bring-up ladder
 $(eval $(call kd_tb_test,header-codeword,13,+TEST=header-codeword,+SMFS=2))
 $(eval $(call kd_tb_test,tag-codeword,14,+TEST=tag-codeword,+SMFS=2))
