@@ -215,12 +215,14 @@
 
   // The cut starts with the loads of a key switch early in an SMF, so the switch comes at the
   // start of the next SMF, and lasts until the line monitor sees it. An all-lane cut has reached
-  // LOF by then and a one-lane cut keeps the receiver in recovery. The cut stays within the 5 to
-  // 30 us of the campaign's other cuts. A one-lane cut waits for LOF to clear, because the lanes
-  // cannot align with one of them cut and LOF would then last over the switch.
+  // LOF by then and a one-lane cut keeps the receiver in recovery. A one-lane cut waits for LOF to
+  // clear, because the lanes cannot align with one of them cut and LOF would then last over the
+  // switch. The task runs without a fork, because Verilator shared the arguments of two calls
+  // whose forks overlapped.
   task automatic cut_over_switch(input int number, input int direction, input int lane);
     int seen;
     longint start;
+    longint held;
     string where;
     claim_switch(direction);
     if (lane >= 0) while (receiver_state[direction] == AT_LOF) @(posedge tb_otne.clk);
@@ -230,16 +232,15 @@
     report_fault(number, direction, {"cut on ", where, " from the key load until the switch"});
     for (int p = 0; p < LANES; p++) if (lane < 0 || p == lane) channel_cut(direction, p, 1);
     start = tb_otne.cycle;
-    fork
-      switch_key(direction == 0, 0, deck_slot[direction]);
-      begin
-        repeat (5000 * 425 / 1000) @(posedge tb_otne.clk);
-        wait_switch_seen(direction, seen, (30000 - 5000) * 425 / 1000);
-        for (int p = 0; p < LANES; p++) if (lane < 0 || p == lane) channel_cut(direction, p, 0);
-        $display("campaign fault %0d: cut over after %.1f us", number,
-                 (tb_otne.cycle - start) / 425.0);
-      end
-    join
+    switch_key(direction == 0, 0, deck_slot[direction]);
+
+    // at least 5 us, and no longer than 30 us once the transmitter has switched
+    held = tb_otne.cycle - start;
+    if (held < 5000 * 425 / 1000) repeat (5000 * 425 / 1000 - held) @(posedge tb_otne.clk);
+    held = tb_otne.cycle - start;
+    wait_switch_seen(direction, seen, held < 30000 * 425 / 1000 ? 30000 * 425 / 1000 - held : 0);
+    for (int p = 0; p < LANES; p++) if (lane < 0 || p == lane) channel_cut(direction, p, 0);
+    $display("campaign fault %0d: cut over after %.1f us", number, (tb_otne.cycle - start) / 425.0);
     deck_switching[direction] = 0;
   endtask
 
