@@ -36,7 +36,7 @@ $(eval $(call kd_tb_test,recovery-low,10,+TEST=recovery +PHASE_FIRST=0 +PHASE_CO
 $(eval $(call kd_tb_test,recovery-high,11,+TEST=recovery +PHASE_FIRST=8 +PHASE_COUNT=8,+PHASE_COUNT=1))
 
 # seeded fault campaign over both directions, every fault kind in each
-$(eval $(call kd_tb_test,campaign,12,+TEST=campaign +FAULTS=40,+FAULTS=8))
+$(eval $(call kd_tb_test,campaign,12,+TEST=campaign +FAULTS=40,+DECK +FAULTS=34 +SMFS=1))
 
 # the campaign on further seeds, outside make test (make -k -j2 campaign-seeds CAMPAIGN_SEEDS="...")
 CAMPAIGN_SEEDS ?= 101 102 103 104
@@ -45,6 +45,11 @@ campaign-seeds: $(addprefix campaign-seed-,$(CAMPAIGN_SEEDS))
 
 campaign-seed-%: model-lib
 	$(call kd_sim,dv/tb/tb.f,tb_otne,$*,+TEST=campaign +FAULTS=40 $(call kd_rand_init,$*,kd_otne),$(BUILD)/tb/campaign_seed_$*.log)
+
+# the deck campaign of the coverage run, in the simulator on the same seed (make campaign-deck)
+.PHONY: campaign-deck
+campaign-deck: model-lib
+	$(call kd_sim,dv/tb/tb.f,tb_otne,12,$(tb_cov_args_campaign) $(tb_args_campaign) $(call kd_rand_init,12,kd_otne),$(BUILD)/tb/campaign_deck.log)
 
 # corner cases of the requirements, and the bring-up ladder
 $(eval $(call kd_tb_test,header-codeword,13,+TEST=header-codeword,+SMFS=2))
