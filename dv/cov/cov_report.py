@@ -312,9 +312,11 @@ def main():
         else:
             print(f"note: {name} has no points (no procedural code or function)")
 
-    for rule in rules:
-        if not rule["used"]:
-            print(f"warning: exclusion {rule['file']}:{rule['line']} matches no point")
+    # Exclusions name lines, so an edit above one can move it onto a blank line or another point.
+    # One that matches nothing has moved, and the list must be corrected before the figure counts.
+    stale = [rule for rule in rules if not rule["used"]]
+    for rule in stale:
+        print(f"FAIL exclusion {rule['file']}:{rule['line']} matches no point")
     for kind, count in sorted(coverage.other.items()):
         print(f"note: {count} points of type {kind} are not counted")
 
@@ -355,6 +357,8 @@ def main():
         verdicts.append(f"no line or branch points of rtl/ in {args.merged}")
     elif line_pct < args.min or branch_pct < args.min:
         verdicts.append(f"coverage below {args.min:.0f}% (lines {line_pct:.1f}%, branches {branch_pct:.1f}%)")
+    if stale:
+        verdicts.append(f"{len(stale)} exclusions match no point")
     if unmeasured:
         verdicts.append(f"{len(unmeasured)} sources with procedural code were in no run")
     if cover_failures:
