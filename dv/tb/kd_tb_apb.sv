@@ -135,125 +135,182 @@ module kd_tb_apb #(
     pprot = '0;
   end
 
-  function automatic void fail(input string msg);
-    errors++;
-    $error("%s: %s", NAME, msg);
-  endfunction
+  // The sequences are methods of a class, because the coverage build's simulator inlines a module
+  // task at every call, and the tests make hundreds of calls that each expand to several transfers.
+  class sequencer;
+    function void fail(input string msg);
+      errors++;
+      $error("%s: %s", NAME, msg);
+    endfunction
+
+    task transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                  output logic [31:0] rdata, output bit err);
+      bus_lock.get(1);
+      @(posedge pclk);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= write;
+      paddr <= addr;
+      pwdata <= write ? wdata : 32'h0;
+      pstrb <= write ? 4'hF : 4'h0;
+      pprot <= 3'b000;
+      @(posedge pclk);
+      penable <= 1'b1;
+      do @(posedge pclk); while (pready !== 1'b1);
+      rdata = prdata;
+      err   = pslverr;
+      psel <= 1'b0;
+      penable <= 1'b0;
+      bus_lock.put(1);
+    endtask
+
+    task write(input logic [11:0] addr, input logic [31:0] value);
+      logic [31:0] unused;
+      bit err;
+      transfer(1, addr, value, unused, err);
+      if (err) fail($sformatf("write %08h to %03h refused", value, addr));
+    endtask
+
+    task read(input logic [11:0] addr, output logic [31:0] value);
+      bit err;
+      transfer(0, addr, 32'h0, value, err);
+      if (err) fail($sformatf("read of %03h refused", addr));
+      if ($isunknown(value)) fail($sformatf("read of %03h gives %08h", addr, value));
+    endtask
+
+    // poll STATUS until (STATUS & mask) == want, or give up after timeout pclk transfers
+    task wait_status(input logic [31:0] mask, input logic [31:0] want, input int timeout,
+                     input string what);
+      logic [31:0] status;
+      for (int i = 0; i < timeout; i++) begin
+        read(STATUS, status);
+        if ((status & mask) == want) return;
+      end
+      fail($sformatf("timed out waiting for %s (STATUS %08h)", what, status));
+    endtask
+
+    task command(input logic [31:0] value);
+      wait_status(32'h1 << ST_CMD_BUSY, 0, 1000, "CMD_BUSY clear before a command");
+      write(CMD, value);
+      wait_status(32'h1 << ST_CMD_BUSY, 0, 1000, "CMD_BUSY clear after a command");
+    endtask
+
+    // INJECT goes through the same handshake as CMD
+    task inject(input logic [31:0] value);
+      sequence_lock.get(1);
+      wait_status(32'h1 << ST_CMD_BUSY, 0, 1000, "CMD_BUSY clear before an injection");
+      write(INJECT, value);
+      wait_status(32'h1 << ST_CMD_BUSY, 0, 1000, "CMD_BUSY clear after an injection");
+      sequence_lock.put(1);
+    endtask
+
+    task configure(input logic [31:0] ctrl, input int lof_frames, input int unsigned tx_aid,
+                   input int unsigned rx_aid);
+      wait_status(32'h1 << ST_DP_READY, 32'h1 << ST_DP_READY, 1000, "DP_READY");
+      write(LOF_THR, {lof_frames[15:0], lof_frames[15:0]});
+      write(LOM_THR, {lof_frames[15:0], lof_frames[15:0]});
+      write(TX_AID, tx_aid);
+      write(RX_AID, rx_aid);
+      write(CTRL, ctrl);
+      wait_status(32'h1 << ST_CFG_BUSY, 0, 1000, "CFG_BUSY clear");
+    endtask
+
+    // direction 0 transmit (value is the first counter), 1 receive (value is the replay floor)
+    task load_key(input int direction, input int slot, input logic [255:0] key,
+                  input longint unsigned value);
+      int ready_bit = direction ? ST_RX_SLOT_READY + slot : ST_TX_SLOT_READY + slot;
+      int busy_bit = direction ? ST_RX_KEY_BUSY : ST_TX_KEY_BUSY;
+      sequence_lock.get(1);
+      for (int i = 0; i < 8; i++) write(KEY0 + 4 * i, key[255-32*i-:32]);
+      write(LOAD_CTR_LO, value[31:0]);
+      write(LOAD_CTR_HI, value[63:32]);
+      command(CMD_KEY_LOAD | (direction << CMD_KEY_DIR) | (slot << CMD_KEY_SLOT));
+      wait_status((32'h1 << busy_bit) | (32'h1 << ready_bit), 32'h1 << ready_bit, 2000, $sformatf(
+                  "key load direction %0d slot %0d", direction, slot));
+      sequence_lock.put(1);
+    endtask
+
+    task snapshot(input bit clear);
+      logic [31:0] value;
+      logic [31:0] high;
+      sequence_lock.get(1);
+      command(clear ? CMD_SNAPSHOT_CLEAR : CMD_SNAPSHOT);
+      for (int i = 0; i < COUNTERS; i++) begin
+        read(CNT_BASE + 4 * i, value);
+        counter[i] = value;
+      end
+      for (int i = 0; i < 4; i++) begin
+        read(TX_CTR0_LO + 8 * i, value);
+        read(TX_CTR0_LO + 8 * i + 4, high);
+        if (i < 2) tx_ctr[i] = {high, value};
+        else rx_floor[i-2] = {high, value};
+      end
+      sequence_lock.put(1);
+    endtask
+
+    task read_prbs();
+      logic [31:0] value;
+      sequence_lock.get(1);
+      command(CMD_SNAPSHOT);
+      for (int i = 0; i < 20; i++) begin
+        read(PRBS_ERR0 + 4 * i, value);
+        prbs_errors[i] = value;
+      end
+      sequence_lock.put(1);
+    endtask
+
+    function string counters_text();
+      string s = "";
+      for (int i = 0; i < COUNTERS; i++)
+      if (counter[i] != 0) s = {s, $sformatf(" %s=%0d", COUNTER_NAME[i], counter[i])};
+      return s == "" ? " all zero" : s;
+    endfunction
+  endclass
+
+  sequencer sequences = new();
 
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output bit err);
-    bus_lock.get(1);
-    @(posedge pclk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? wdata : 32'h0;
-    pstrb <= write ? 4'hF : 4'h0;
-    pprot <= 3'b000;
-    @(posedge pclk);
-    penable <= 1'b1;
-    do @(posedge pclk); while (pready !== 1'b1);
-    rdata = prdata;
-    err   = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
-    bus_lock.put(1);
+    sequences.transfer(write, addr, wdata, rdata, err);
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] value);
-    logic [31:0] unused;
-    bit err;
-    transfer(1, addr, value, unused, err);
-    if (err) fail($sformatf("write %08h to %03h refused", value, addr));
+    sequences.write(addr, value);
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] value);
-    bit err;
-    transfer(0, addr, 32'h0, value, err);
-    if (err) fail($sformatf("read of %03h refused", addr));
-    if ($isunknown(value)) fail($sformatf("read of %03h gives %08h", addr, value));
+    sequences.read(addr, value);
   endtask
 
-  // poll STATUS until (STATUS & mask) == want, or give up after timeout pclk transfers
   task automatic wait_status(input logic [31:0] mask, input logic [31:0] want, input int timeout,
                              input string what);
-    logic [31:0] status;
-    for (int i = 0; i < timeout; i++) begin
-      read(STATUS, status);
-      if ((status & mask) == want) return;
-    end
-    fail($sformatf("timed out waiting for %s (STATUS %08h)", what, status));
+    sequences.wait_status(mask, want, timeout, what);
   endtask
 
   task automatic command(input logic [31:0] value);
-    wait_status(32'h1 << ST_CMD_BUSY, 0, 1000, "CMD_BUSY clear before a command");
-    write(CMD, value);
-    wait_status(32'h1 << ST_CMD_BUSY, 0, 1000, "CMD_BUSY clear after a command");
+    sequences.command(value);
   endtask
 
-  // INJECT goes through the same handshake as CMD
   task automatic inject(input logic [31:0] value);
-    sequence_lock.get(1);
-    wait_status(32'h1 << ST_CMD_BUSY, 0, 1000, "CMD_BUSY clear before an injection");
-    write(INJECT, value);
-    wait_status(32'h1 << ST_CMD_BUSY, 0, 1000, "CMD_BUSY clear after an injection");
-    sequence_lock.put(1);
+    sequences.inject(value);
   endtask
 
   task automatic configure(input logic [31:0] ctrl, input int lof_frames, input int unsigned tx_aid,
                            input int unsigned rx_aid);
-    wait_status(32'h1 << ST_DP_READY, 32'h1 << ST_DP_READY, 1000, "DP_READY");
-    write(LOF_THR, {lof_frames[15:0], lof_frames[15:0]});
-    write(LOM_THR, {lof_frames[15:0], lof_frames[15:0]});
-    write(TX_AID, tx_aid);
-    write(RX_AID, rx_aid);
-    write(CTRL, ctrl);
-    wait_status(32'h1 << ST_CFG_BUSY, 0, 1000, "CFG_BUSY clear");
+    sequences.configure(ctrl, lof_frames, tx_aid, rx_aid);
   endtask
 
-  // direction 0 transmit (value is the first counter), 1 receive (value is the replay floor)
   task automatic load_key(input int direction, input int slot, input logic [255:0] key,
                           input longint unsigned value);
-    int ready_bit = direction ? ST_RX_SLOT_READY + slot : ST_TX_SLOT_READY + slot;
-    int busy_bit = direction ? ST_RX_KEY_BUSY : ST_TX_KEY_BUSY;
-    sequence_lock.get(1);
-    for (int i = 0; i < 8; i++) write(KEY0 + 4 * i, key[255-32*i-:32]);
-    write(LOAD_CTR_LO, value[31:0]);
-    write(LOAD_CTR_HI, value[63:32]);
-    command(CMD_KEY_LOAD | (direction << CMD_KEY_DIR) | (slot << CMD_KEY_SLOT));
-    wait_status((32'h1 << busy_bit) | (32'h1 << ready_bit), 32'h1 << ready_bit, 2000, $sformatf(
-                "key load direction %0d slot %0d", direction, slot));
-    sequence_lock.put(1);
+    sequences.load_key(direction, slot, key, value);
   endtask
 
   task automatic snapshot(input bit clear);
-    logic [31:0] value;
-    logic [31:0] high;
-    sequence_lock.get(1);
-    command(clear ? CMD_SNAPSHOT_CLEAR : CMD_SNAPSHOT);
-    for (int i = 0; i < COUNTERS; i++) begin
-      read(CNT_BASE + 4 * i, value);
-      counter[i] = value;
-    end
-    for (int i = 0; i < 4; i++) begin
-      read(TX_CTR0_LO + 8 * i, value);
-      read(TX_CTR0_LO + 8 * i + 4, high);
-      if (i < 2) tx_ctr[i] = {high, value};
-      else rx_floor[i-2] = {high, value};
-    end
-    sequence_lock.put(1);
+    sequences.snapshot(clear);
   endtask
 
   task automatic read_prbs();
-    logic [31:0] value;
-    sequence_lock.get(1);
-    command(CMD_SNAPSHOT);
-    for (int i = 0; i < 20; i++) begin
-      read(PRBS_ERR0 + 4 * i, value);
-      prbs_errors[i] = value;
-    end
-    sequence_lock.put(1);
+    sequences.read_prbs();
   endtask
 
   function automatic int counter_index(input string name);
@@ -266,10 +323,7 @@ module kd_tb_apb #(
   endfunction
 
   function automatic string counters_text();
-    string s = "";
-    for (int i = 0; i < COUNTERS; i++)
-    if (counter[i] != 0) s = {s, $sformatf(" %s=%0d", COUNTER_NAME[i], counter[i])};
-    return s == "" ? " all zero" : s;
+    return sequences.counters_text();
   endfunction
 
 endmodule
