@@ -7,8 +7,8 @@ COV_TIMEOUT ?= 2400
 
 # Verilation and compilation are separate steps, so that every bench compiles under the
 # jobserver of the make that runs coverage and make -j bounds all compile jobs together.
-COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -fno-inline \
-	--output-split 20000 --output-split-cfuncs 5000 -f dv/cov/verilator.f \
+COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+	--output-split 20000 --output-split-cfuncs 5000 -f dv/cov/verilator.f dv/cov/testbench.vlt \
 	-LDFLAGS $(abspath $(MODEL_LIB)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))
 
 # testbenches: file list and top; tb is the top-level bench shared by every top-level run
@@ -30,13 +30,14 @@ cov_list_line_check := dv/tb/tb_line_check.f
 cov_top = $(if $(filter tb,$(1)),tb_otne,tb_$(1))
 cov_control_tb := dv/cov/top.vlt
 
-# Runs are named bench-tag. The top-level runs are every test of dv/tb/test.mk (TB_RUNS), with
-# its seed and plusargs and, ahead of them, the plusargs that shorten it. The unit runs repeat
-# the seeds and plusargs of their simulator runs.
+# Runs are named bench-tag. The unit runs repeat the seeds and plusargs of their simulator runs.
+# The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
+# plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
 COV_UNIT_RUNS = aes-1 aes-2 fenc-1 fdec-1 fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
 	ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
 	$(addprefix lrx-,$(LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
-COV_RUNS = $(addprefix tb-,$(TB_RUNS)) $(COV_UNIT_RUNS)
+COV_TB_RUNS := campaign traffic bypass bringup recovery-low zeroize rotation lof-switch
+COV_RUNS = $(COV_UNIT_RUNS) $(addprefix tb-,$(COV_TB_RUNS))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
 COV_XFAIL :=

@@ -1,7 +1,7 @@
 +define+KD_DPI_FIXED
 +incdir+dv/model
 --timescale 1ns/1ps
---x-assign unique
+--x-assign fast
 --x-initial unique
 -Wno-fatal
 -Wno-lint

@@ -6,7 +6,7 @@ test-tb-line-check: model-lib
 	$(call kd_sim,dv/tb/tb_line_check.f,tb_line_check,1,,$(BUILD)/tb/line_check.log)
 
 # kd_tb_test: name, seed, plusargs, and the plusargs that shorten its coverage run.
-# One line adds a test to make test and to make coverage, which runs it in dv/cov/test.mk.
+# One line adds a test to make test. Coverage runs the tests named in COV_TB_RUNS of dv/cov/test.mk.
 TB_RUNS :=
 
 define kd_tb_test
