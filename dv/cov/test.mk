@@ -29,6 +29,7 @@ cov_list_tb := dv/tb/tb.f
 cov_list_line_check := dv/tb/tb_line_check.f
 cov_top = $(if $(filter tb,$(1)),tb_otne,tb_$(1))
 cov_control_tb := dv/cov/top.vlt
+cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 
 # Runs are named bench-tag. The unit runs repeat the seeds and plusargs of their simulator runs.
 # The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
@@ -79,7 +80,7 @@ coverage-build: $(addprefix $(COV_BUILD)/obj/,$(addsuffix /sim,$(COV_BENCHES)))
 # lists them, or when its commands change, which a stamp of them shows.
 -include $(wildcard $(COV_BUILD)/dep/*.d)
 
-cov_build_command = $(COV_VERILATE) $(cov_control_$(1)) -f $(cov_list_$(1)) --top-module $(call cov_top,$(1)) $(COV_OPT)
+cov_build_command = $(COV_VERILATE) $(call cov_control,$(1)) -f $(cov_list_$(1)) --top-module $(call cov_top,$(1)) $(COV_OPT)
 
 FORCE:
 
@@ -92,7 +93,7 @@ $(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% | model-lib
 	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
 	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
-	@start=$$(date +%s); $(COV_VERILATE) $(cov_control_$*) -f $(cov_list_$*) dv/cov/kd_cov_points.sv --top-module $(call cov_top,$*) \
+	@start=$$(date +%s); $(COV_VERILATE) $(call cov_control,$*) -f $(cov_list_$*) dv/cov/kd_cov_points.sv --top-module $(call cov_top,$*) \
 	  -Mdir $(@D) -o sim > $(COV_BUILD)/log/build_$*.log 2>&1 || { grep -m 10 '%Error' $(COV_BUILD)/log/build_$*.log; \
 	  echo "FAIL coverage build $*"; exit 1; }; \
 	  echo "verilated in $$(( $$(date +%s) - start )) s" >> $(COV_BUILD)/log/build_$*.log
