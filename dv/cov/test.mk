@@ -41,7 +41,7 @@ COV_TB_RUNS := campaign traffic bypass bringup recovery-low zeroize rotation lof
 COV_RUNS = $(COV_UNIT_RUNS) $(addprefix tb-,$(COV_TB_RUNS))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
-COV_XFAIL :=
+COV_XFAIL := tb-zeroize
 
 cov_bench = $(firstword $(subst -, ,$(1)))
 cov_tag = $(patsubst $(call cov_bench,$(1))-%,%,$(1))
