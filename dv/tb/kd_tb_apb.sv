@@ -259,6 +259,11 @@ module kd_tb_apb #(
       sequence_lock.put(1);
     endtask
 
+    function int counter_index(input string name);
+      for (int i = 0; i < COUNTERS; i++) if (COUNTER_NAME[i] == name) return i;
+      $fatal(1, "no counter %s", name);
+    endfunction
+
     function string counters_text();
       string s = "";
       for (int i = 0; i < COUNTERS; i++)
@@ -314,12 +319,11 @@ module kd_tb_apb #(
   endtask
 
   function automatic int counter_index(input string name);
-    for (int i = 0; i < COUNTERS; i++) if (COUNTER_NAME[i] == name) return i;
-    $fatal(1, "no counter %s", name);
+    return sequences.counter_index(name);
   endfunction
 
   function automatic int unsigned count(input string name);
-    return counter[counter_index(name)];
+    return counter[sequences.counter_index(name)];
   endfunction
 
   function automatic string counters_text();
