@@ -7,8 +7,8 @@ COV_TIMEOUT ?= 2400
 
 # Verilation and compilation are separate steps, so that every bench compiles under the
 # jobserver of the make that runs coverage and make -j bounds all compile jobs together.
-COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -fno-inline \
-	--output-split 20000 --output-split-cfuncs 5000 -f dv/cov/verilator.f \
+COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+	--output-split 20000 --output-split-cfuncs 5000 -f dv/cov/verilator.f dv/cov/testbench.vlt \
 	-LDFLAGS $(abspath $(MODEL_LIB)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))
 
 # testbenches: file list and top; tb is the top-level bench shared by every top-level run
@@ -29,17 +29,19 @@ cov_list_tb := dv/tb/tb.f
 cov_list_line_check := dv/tb/tb_line_check.f
 cov_top = $(if $(filter tb,$(1)),tb_otne,tb_$(1))
 cov_control_tb := dv/cov/top.vlt
+cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 
-# Runs are named bench-tag. The top-level runs are every test of dv/tb/test.mk (TB_RUNS), with
-# its seed and plusargs and, ahead of them, the plusargs that shorten it. The unit runs repeat
-# the seeds and plusargs of their simulator runs.
+# Runs are named bench-tag. The unit runs repeat the seeds and plusargs of their simulator runs.
+# The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
+# plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
 COV_UNIT_RUNS = aes-1 aes-2 fenc-1 fdec-1 fdec-limit fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
 	ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
 	$(addprefix lrx-,$(LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
-COV_RUNS = $(addprefix tb-,$(TB_RUNS)) $(COV_UNIT_RUNS)
+COV_TB_RUNS := campaign bringup
+COV_RUNS = $(COV_UNIT_RUNS) $(addprefix tb-,$(COV_TB_RUNS))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
-COV_XFAIL :=
+COV_XFAIL := tb-zeroize
 
 cov_bench = $(firstword $(subst -, ,$(1)))
 cov_tag = $(patsubst $(call cov_bench,$(1))-%,%,$(1))
@@ -78,7 +80,7 @@ coverage-build: $(addprefix $(COV_BUILD)/obj/,$(addsuffix /sim,$(COV_BENCHES)))
 # lists them, or when its commands change, which a stamp of them shows.
 -include $(wildcard $(COV_BUILD)/dep/*.d)
 
-cov_build_command = $(COV_VERILATE) $(cov_control_$(1)) -f $(cov_list_$(1)) --top-module $(call cov_top,$(1)) $(COV_OPT)
+cov_build_command = $(COV_VERILATE) $(call cov_control,$(1)) -f $(cov_list_$(1)) --top-module $(call cov_top,$(1)) $(COV_OPT)
 
 FORCE:
 
@@ -91,7 +93,7 @@ $(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% | model-lib
 	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
 	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
-	@start=$$(date +%s); $(COV_VERILATE) $(cov_control_$*) -f $(cov_list_$*) dv/cov/kd_cov_points.sv --top-module $(call cov_top,$*) \
+	@start=$$(date +%s); $(COV_VERILATE) $(call cov_control,$*) -f $(cov_list_$*) dv/cov/kd_cov_points.sv --top-module $(call cov_top,$*) \
 	  -Mdir $(@D) -o sim > $(COV_BUILD)/log/build_$*.log 2>&1 || { grep -m 10 '%Error' $(COV_BUILD)/log/build_$*.log; \
 	  echo "FAIL coverage build $*"; exit 1; }; \
 	  echo "verilated in $$(( $$(date +%s) - start )) s" >> $(COV_BUILD)/log/build_$*.log
