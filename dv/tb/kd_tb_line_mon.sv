@@ -60,6 +60,10 @@ module kd_tb_line_mon #(
   byte unsigned prev_soh[10];
   int prev_tag_state = 0;  // 0 unknown, 1 computed, 2 zero expected
 
+  // A zeroize discards the tag in flight, so the tag bytes of a frame that leaves after it may
+  // all be zero instead of the model's. Set just before the command, cleared by the next tag.
+  bit tag_may_drop = 0;
+
   // ODU-LCK words (or zero tags) the line may carry, one per double error injected into the
   // transmit delay buffer
   int lck_words_allowed = 0;
@@ -195,6 +199,10 @@ module kd_tb_line_mon #(
     end
 
     if (index == 0 || index == 1) begin
+      if (prev_tag_state == 1 && tag_may_drop && zero_tag) begin
+        $display("%s: tag bytes of frame %0d zero after a zeroize", NAME, index);
+        prev_tag_state = 2;
+      end
       for (int i = 0; i < 10; i++) begin
         int t = index * 10 + i;
         byte unsigned want = (t < 16 && prev_tag_state == 1) ? prev_tag[t] : 8'h00;
@@ -416,6 +424,7 @@ module kd_tb_line_mon #(
 
     foreach (prev_tag[i]) prev_tag[i] = tag[i];
     prev_tag_state = 1;
+    tag_may_drop = 0;
     if (verbose)
       $display(
           "%s: cycle %0d SMF slot %0d counter %0h ends, %0d ciphertext bytes wrong, tag %s",

@@ -238,6 +238,7 @@ module kd_tb_tests;
     tb_otne.u_sb_ba.disarm();
     tb_otne.u_mon_a.disarm();
     tb_otne.u_mon_b.disarm();
+    tb_otne.u_mon_a.tag_may_drop = 1;
     tb_otne.u_apb_a.command(tb_otne.u_apb_a.CMD_ZEROIZE);
     $display("A zeroized at cycle %0d", tb_otne.cycle);
     tb_otne.u_apb_a.read(tb_otne.u_apb_a.STATUS, value);
