@@ -182,3 +182,36 @@ run that covers it.
      - The grid follows only lane-aligned frame starts, and frame 0 after a reset is the frame that
        declares OOF and OOM
      - ``test-frm-rx``, ``test-tb-dreset-config``
+   * - C-10
+     - A key slot loaded again while ready read ready for one ``clk`` cycle with the GHASH table of its
+       old key, and the direction's key busy flag dropped for one cycle in the middle of a load
+     - Medium
+     - A slot turns ready from the registered hash key valid, a cycle after its hash key leaves, and
+       busy holds until the hash key leaves. The register map gives the load timing and what a further
+       load does
+     - ``test-sec-real-overlap_idle``, ``-overlap_traffic``, ``-overlap_switch``, ``test-tb-rotation``
+       (``kd_otne_sva`` ready checks), ``test-aes`` (``kd_aes_sva``)
+   * - C-11
+     - After a management reset ``STATUS`` read ``CMD_BUSY`` and ``CFG_BUSY`` set on ``pclk`` edges 3
+       and 4, where the register map gave the reset value
+     - Low
+     - The register map now says so, because the block cannot tell its own reset from a command or
+       handoff still in flight until it sees both acknowledges low
+     - ``test-tb-regs``, ``test-tb-regs-presetn-status``
+   * - C-12
+     - The register map did not say what the transmit counters and receive floors hold after a zeroize
+     - Low
+     - They are kept, and a later key load sets them from ``LOAD_CTR``. The register map says so
+     - ``test-sec-real-overlap_idle``
+   * - C-13
+     - The cover point for a codeword corrected at the eight-symbol limit watched one output word's
+       count, which never reaches eight, so no run could hit it
+     - Low
+     - The point watches the decoder's decision on each codeword
+     - ``test-fdec-limit``, ``make coverage``
+   * - C-14
+     - A zeroize between frames 0 and 1 of an SMF drops the rest of the previous tag, as required, but
+       the top-level line monitor expected the whole tag
+     - Low
+     - The monitor accepts a frame whose tag bytes are all zero after a zeroize (testbench only)
+     - ``test-tb-zeroize``, ``make coverage``
