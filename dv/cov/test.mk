@@ -37,11 +37,11 @@ cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 COV_UNIT_RUNS = aes-1 aes-2 fenc-1 fdec-1 fdec-limit fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
 	ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
 	$(addprefix lrx-,$(LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
-COV_TB_RUNS := campaign bringup
+COV_TB_RUNS := campaign bringup zeroize
 COV_RUNS = $(COV_UNIT_RUNS) $(addprefix tb-,$(COV_TB_RUNS))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
-COV_XFAIL := tb-zeroize
+COV_XFAIL :=
 
 cov_bench = $(firstword $(subst -, ,$(1)))
 cov_tag = $(patsubst $(call cov_bench,$(1))-%,%,$(1))
