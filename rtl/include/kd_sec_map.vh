@@ -6,9 +6,9 @@ localparam [7:0] KD_SEC_HDR_RESERVED = 8'h00;
 function [1:0] kd_sec_row;
   input [KD_WIDX_W-1:0] word_index;
   begin
-    if (word_index >= 9'd306) kd_sec_row = 2'd3;
-    else if (word_index >= 9'd204) kd_sec_row = 2'd2;
-    else if (word_index >= 9'd102) kd_sec_row = 2'd1;
+    if (word_index >= KD_ROW3_FIRST) kd_sec_row = 2'd3;
+    else if (word_index >= KD_ROW2_FIRST) kd_sec_row = 2'd2;
+    else if (word_index >= KD_ROW_WORDS) kd_sec_row = 2'd1;
     else kd_sec_row = 2'd0;
   end
 endfunction
