@@ -26,13 +26,15 @@ module tb_ram_shape #(
       .ADDR_W(ADDR_W),
       .MACRO (0)
   ) u_array (
-      .clk    (clk),
+      .clk     (clk),
+      .rst_n   (1'b1),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
-      .rd_data(array_rd_data)
+      .rd_data (array_rd_data),
+      .overflow()
   );
 
   kd_ram_1r1w #(
@@ -41,13 +43,15 @@ module tb_ram_shape #(
       .ADDR_W(ADDR_W),
       .MACRO (1)
   ) u_macro (
-      .clk    (clk),
+      .clk     (clk),
+      .rst_n   (1'b1),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
-      .rd_data(macro_rd_data)
+      .rd_data (macro_rd_data),
+      .overflow()
   );
 
   // reference memory and expected read word

@@ -14,13 +14,21 @@ module kd_ram_1r1w #(
 `endif
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
     input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output reg  [ WIDTH-1:0] rd_data
+    output reg  [ WIDTH-1:0] rd_data,
+    output wire              overflow
 );
+
+  // no write buffer yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_rst_n = rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign overflow = 1'b0;
 
   generate
     if (MACRO == 0) begin : g_array

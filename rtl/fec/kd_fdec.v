@@ -420,18 +420,24 @@ module kd_fdec (
 
   wire [RAM_W-1:0] rd_code;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ram_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   kd_ram_1r1w #(
       .DEPTH (RAM_DEPTH),
       .WIDTH (RAM_W),
       .ADDR_W(ADDR_W)
   ) u_ram (
-      .clk    (clk),
-      .wr_en  (step),
-      .wr_addr(fdec_wr_addr),
-      .wr_data(wr_code),
-      .rd_en  (rd_step),
-      .rd_addr(fdec_rd_addr),
-      .rd_data(rd_code)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (step),
+      .wr_addr (fdec_wr_addr),
+      .wr_data (wr_code),
+      .rd_en   (rd_step),
+      .rd_addr (fdec_rd_addr),
+      .rd_data (rd_code),
+      .overflow(ram_overflow)
   );
 
   // read side, data arrives one cycle after the read

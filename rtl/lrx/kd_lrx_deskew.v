@@ -101,18 +101,24 @@ module kd_lrx_deskew (
         end
       end
 
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire ram_overflow;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       kd_ram_1r1w #(
           .DEPTH (KD_DESKEW_DEPTH),
           .WIDTH (CODE_W),
           .ADDR_W(ADDR_W)
       ) u_ram (
-          .clk    (clk),
-          .wr_en  (write_s2),
-          .wr_addr(waddr_s2),
-          .wr_data(wdata_s2),
-          .rd_en  (valid_s2),
-          .rd_addr(raddr_s2),
-          .rd_data(rdata_s3)
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .wr_en   (write_s2),
+          .wr_addr (waddr_s2),
+          .wr_data (wdata_s2),
+          .rd_en   (valid_s2),
+          .rd_addr (raddr_s2),
+          .rd_data (rdata_s3),
+          .overflow(ram_overflow)
       );
 
       // read and correct

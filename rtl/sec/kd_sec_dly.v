@@ -115,18 +115,24 @@ module kd_sec_dly #(
     dly_wr_code <= enc_code;
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ram_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   kd_ram_1r1w #(
       .DEPTH (RAM_DEPTH),
       .WIDTH (RAM_W),
       .ADDR_W(ADDR_W)
   ) u_ram (
-      .clk    (clk),
-      .wr_en  (1'b1),
-      .wr_addr(dly_wr_addr),
-      .wr_data(dly_wr_code),
-      .rd_en  (1'b1),
-      .rd_addr(dly_rd_addr),
-      .rd_data(rd_code)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (1'b1),
+      .wr_addr (dly_wr_addr),
+      .wr_data (dly_wr_code),
+      .rd_en   (1'b1),
+      .rd_addr (dly_rd_addr),
+      .rd_data (rd_code),
+      .overflow(ram_overflow)
   );
 
   // decode

@@ -7,13 +7,17 @@ module kd_ram_1r1w #(
     parameter MACRO  = 0
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
     input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output reg  [ WIDTH-1:0] rd_data
+    output reg  [ WIDTH-1:0] rd_data,
+    output wire              overflow
 );
+
+  assign overflow = 1'b0;
 
   wire [ADDR_W-1:0] watch;
   reg  [ WIDTH-1:0] kept;
