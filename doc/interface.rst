@@ -482,12 +482,18 @@ forged SMF still awaiting its verdict, and passes resume with the third SMF.
 Security delay buffers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each direction holds every word for the AES latency while its keystream is computed, so a word leaves
-the security layer exactly 18 cycles after it entered, valid or not. The word and its sideband are kept
-in a 16-entry circular buffer behind the RAM wrapper, written on every cycle and read 14 cycles later.
-Each entry holds the word as five SECDED (72,64) groups, group ``g`` covering bytes ``8g`` to ``8g + 7``,
-and the 70-bit sideband as one (78,70) group. Only the valid bit and the word's treatment (encrypt,
-decrypt, LCK, kill) stay in flops, because they can change while the word waits.
+Each direction holds every word for the AES latency while its keystream is computed. With an AES
+pipeline of ``L`` cycles from counter block to keystream (``KD_AES_DEPTH``, 16 at present), a word
+leaves the security layer exactly ``L + 2`` cycles after it entered, valid or not. The word and its
+sideband are kept in a circular buffer of ``L - 1`` entries behind the RAM wrapper, written on every
+cycle and read ``L - 2`` cycles later, so the read always takes the entry that is written next. Both
+directions take ``L`` from the include that sets the AES pipeline, and elaboration stops when the
+buffer would need more than 32 entries (``L`` above 33) or when the keystream latency that the security
+layer assumes differs from the AES pipeline's own. Each entry holds the word as five SECDED (72,64)
+groups, group ``g`` covering bytes ``8g`` to ``8g + 7``, and the 70-bit sideband as one (78,70) group.
+The valid bit, the word's treatment (encrypt, decrypt, LCK, kill) and the word's position stay in
+flops as well. The valid bit and the treatment can change while the word waits, and the position must
+survive an uncorrectable sideband.
 
 A single error in any group is corrected, and the word leaves as if nothing had happened. A word read
 with an uncorrectable error in at least one group is never delivered as good:
@@ -512,9 +518,16 @@ with an uncorrectable error in at least one group is never delivered as good:
 In both directions a word 0 with an uncorrectable error also leaves with the FAS (F6 F6 F6 28 28 28),
 the MFAS of its sideband and zero in row 1, columns 8-14, and its FEC area is left as read, because
 the encoder or the client side overwrites it. An SMF is the one whose word 0 of frame 0 last left the
-buffer. When the sideband group itself is uncorrectable, the word's position is taken as the next
-one after the previous valid word (word index plus one, wrapping from 407 to 0 with the MFAS plus one),
-its alignment and break bits are copied from that word and all its bytes are flagged as bad.
+buffer.
+
+When the sideband group itself is uncorrectable, the word keeps its position from the flop copy: the
+frame start, word index, MFAS, the IF, IM and lane alignment bits and the break bit leave exactly as
+they entered. Its frame number is copied from the previous valid word and all its bytes are flagged as
+bad. The word is handled as uncorrectable, so the SMF it belongs to fails as above, and the frame grid
+never moves because of it. This matters for the first word after a break, a grid move or a
+realignment, whose position does not follow from the word before it. For example, when a receive
+realignment marks word 407 of frame 15 right after word 401 and that word's sideband is uncorrectable,
+it still leaves as word 407 with its break bit set, and word 0 of the next frame follows as usual.
 
 A word that counts a single error in any group raises ``ev_ecc_corr`` once, and a word with an
 uncorrectable error in any group raises ``ev_ecc_uncorr`` once (a word can raise both). These feed the
