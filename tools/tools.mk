@@ -42,3 +42,25 @@ SIM_GL_FLAGS := -nospecify --timescale 1ps/1ps
 
 # kd_sim_threads: extra simulator arguments for a run on several threads
 kd_sim_threads = --threads $(1)
+
+# kd_define and kd_param: a macro definition and a top-level parameter value on the command line
+kd_define = +define+$(1)
+kd_param = -G $(1)=$(2)
+
+# kd_elab: file list, top, extra arguments, log file. Elaboration alone must pass.
+define kd_elab
+	@mkdir -p $(dir $(4))
+	@echo "elab $(2) $(3) -> $(4)"
+	@$(SIM) elab -f $(1) --top $(2) $(3) > $(4) 2>&1 || \
+	  { tail -n 5 $(4); echo "FAIL elab $(2) $(3): refused"; exit 1; }
+endef
+
+# kd_elab_refused: the same, but elaboration must fail, and the log must name the module of the
+# check under test (the fifth argument), so that a failure for another reason never counts
+define kd_elab_refused
+	@mkdir -p $(dir $(4))
+	@echo "elab $(2) $(3), refusal by $(5) expected -> $(4)"
+	@if $(SIM) elab -f $(1) --top $(2) $(3) > $(4) 2>&1; then \
+	  echo "FAIL elab $(2) $(3): elaborated"; exit 1; fi; \
+	  if ! grep -q '$(5)' $(4); then tail -n 5 $(4); echo "FAIL elab $(2) $(3): refused, not by $(5)"; exit 1; fi
+endef
