@@ -485,11 +485,12 @@ Security delay buffers
 Each direction holds every word for the AES latency while its keystream is computed. With an AES
 pipeline of ``L`` cycles from counter block to keystream (``KD_AES_DEPTH``, 16 at present), a word
 leaves the security layer exactly ``L + 2`` cycles after it entered, valid or not. The word and its
-sideband are kept in a circular buffer of ``L - 1`` entries behind the RAM wrapper, written on every
-cycle and read ``L - 2`` cycles later, so the read always takes the entry that is written next. Both
-directions take ``L`` from the include that sets the AES pipeline, and elaboration stops when the
-buffer would need more than 32 entries (``L`` above 33) or when the keystream latency that the security
-layer assumes differs from the AES pipeline's own. Each entry holds the word as five SECDED (72,64)
+sideband are kept in a circular buffer behind the RAM wrapper, written on every cycle and read
+``L - 2`` cycles later. It has ``L - 1`` entries rounded up to a power of two, which gives 16 at
+present and 32 for a pipeline of two stages per round (``L`` = 30). Both directions take ``L`` from
+the include that sets the AES pipeline. Elaboration stops when the buffer would need more than 32
+entries (``L`` above 33) or when the second copy of the keystream latency (``KD_AES_LAT``) differs
+from the AES pipeline's own. Each entry holds the word as five SECDED (72,64)
 groups, group ``g`` covering bytes ``8g`` to ``8g + 7``, and the 70-bit sideband as one (78,70) group.
 The valid bit, the word's treatment (encrypt, decrypt, LCK, kill) and the word's position stay in
 flops as well. The valid bit and the treatment can change while the word waits, and the position must

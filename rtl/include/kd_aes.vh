@@ -6,8 +6,14 @@ localparam KD_AES_RKEYS = 15;
 localparam KD_AES_KWORDS = 60;
 localparam KD_AES_KWORD_W = 6;
 
-// keystream latency: key add, 14 rounds, output mask
+// Keystream latency: key add, 14 rounds, output mask. A build that needs
+// more stages for timing sets KD_AES_PIPELINE_DEPTH, and the security delay
+// buffers follow it up to 33.
+`ifdef KD_AES_PIPELINE_DEPTH
+localparam KD_AES_DEPTH = `KD_AES_PIPELINE_DEPTH;
+`else
 localparam KD_AES_DEPTH = KD_AES_ROUNDS + 2;
+`endif
 
 // GHASH: interleaved accumulators and the merge powers
 localparam KD_GHS_ACCS = 15;

@@ -1,8 +1,9 @@
 // Fixed delay of a word and its sideband for the keystream wait, in a
-// 16-entry circular buffer behind the RAM wrapper with SECDED. The buffer
-// is written and read on every cycle, so a word leaves exactly LAG cycles
-// after it entered. An uncorrectable sideband is replaced by the position
-// that follows the previous valid word, with every byte flagged bad.
+// circular buffer behind the RAM wrapper with SECDED, sized from LAG.
+// The buffer is written and read on every cycle, so a word leaves exactly
+// LAG cycles after it entered. The word's position also travels in flops,
+// so a word whose sideband is uncorrectable still leaves where it belongs,
+// with every byte flagged bad.
 module kd_sec_dly #(
     parameter LAG = 17
 ) (
@@ -42,15 +43,28 @@ module kd_sec_dly #(
   localparam GROUP_W = 72;
   localparam SB_CODE_W = KD_SB_W + 8;
   localparam RAM_W = GROUPS * GROUP_W + SB_CODE_W;
-  localparam RAM_DEPTH = 16;
-  localparam ADDR_W = 4;
+  // The write takes one cycle and the read and its decode two, so the read
+  // trails the write by LAG - 3 entries. The buffer is the next power of two
+  // above that, which keeps the address wrap free.
+  localparam READ_BACK = LAG - 3;
+  localparam ADDR_W = $clog2(READ_BACK + 1);
+  localparam RAM_DEPTH = 1 << ADDR_W;
 
   // FAS, MFAS and the OTU overhead of row 1
   localparam OH_BYTES = 14;
 
-  // The write takes one cycle and the read and its decode two, so the
-  // read trails the write by LAG - 3 entries.
-  localparam READ_BACK = LAG - 3;
+  // frame start, word index and MFAS, then IF, IM, lane alignment and break
+  localparam POS_W = KD_SB_MFAS_LSB + KD_SB_MFAS_W;
+  localparam ALIGN_W = KD_SB_BREAK - KD_SB_INF + 1;
+
+  // Depths above 32 would leave the flop build of the RAM wrapper, and a
+  // read that does not trail the write returns the wrong word. Either stops
+  // elaboration on the missing module below.
+  generate
+    if (READ_BACK < 1 || RAM_DEPTH > 32) begin : g_depth_check
+      kd_sec_dly_depth_out_of_range u_depth_check ();
+    end
+  endgenerate
 
   // error insertion into byte 0 of the next valid word
   reg dly_inj_single;
@@ -168,23 +182,35 @@ module kd_sec_dly #(
       .err_double(rd_sb_double)
   );
 
-  // position after the previous valid word
-  wire [KD_SB_WIDX_W-1:0] last_widx = out_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
-  wire [KD_SB_MFAS_W-1:0] last_mfas = out_sb[KD_SB_MFAS_LSB+:KD_SB_MFAS_W];
-  wire last_wrap = last_widx == KD_FRAME_WORDS[KD_SB_WIDX_W-1:0] - 1'b1;
-  reg [KD_SB_W-1:0] next_sb;
+  // position copy in flops, level with the read
+  reg [POS_W-1:0] dly_pos[0:LAG-2];
+  reg [ALIGN_W-1:0] dly_align[0:LAG-2];
+  integer stage;
+
+  always @(posedge clk) begin
+    dly_pos[0]   <= in_sb[POS_W-1:0];
+    dly_align[0] <= in_sb[KD_SB_BREAK:KD_SB_INF];
+    for (stage = 1; stage < LAG - 1; stage = stage + 1) begin
+      dly_pos[stage]   <= dly_pos[stage-1];
+      dly_align[stage] <= dly_align[stage-1];
+    end
+  end
+
+  // Rebuilding the position from the previous word would be wrong for the
+  // first word after a break, grid move or realignment, so the flop copy
+  // is used and only the frame number comes from the previous word.
+  reg [KD_SB_W-1:0] lost_sb;
 
   always @(*) begin
-    next_sb = out_sb;
-    next_sb[KD_SB_SOF] = last_wrap;
-    next_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W] = last_wrap ? {KD_SB_WIDX_W{1'b0}} : last_widx + 1'b1;
-    next_sb[KD_SB_MFAS_LSB+:KD_SB_MFAS_W] = last_wrap ? last_mfas + 1'b1 : last_mfas;
-    next_sb[KD_SB_BAD_LSB+:KD_SB_BAD_W] = {KD_SB_BAD_W{1'b1}};
+    lost_sb = out_sb;
+    lost_sb[POS_W-1:0] = dly_pos[LAG-2];
+    lost_sb[KD_SB_BREAK:KD_SB_INF] = dly_align[LAG-2];
+    lost_sb[KD_SB_BAD_LSB+:KD_SB_BAD_W] = {KD_SB_BAD_W{1'b1}};
   end
 
   // An uncorrectable word 0 gets its frame overhead back from the sideband,
   // so that one upset cannot cost the far end a frame alignment.
-  wire [KD_SB_W-1:0] dec_sb = rd_sb_double ? next_sb : rd_sb;
+  wire [KD_SB_W-1:0] dec_sb = rd_sb_double ? lost_sb : rd_sb;
   wire dec_bad = (|rd_double) || rd_sb_double;
   wire dec_word0 = dec_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W] == {KD_SB_WIDX_W{1'b0}};
   wire [8*OH_BYTES-1:0] frame_oh = {

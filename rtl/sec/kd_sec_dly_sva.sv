@@ -51,6 +51,17 @@ module kd_sec_dly_sva #(
   ))
   else $error("delay buffer word changed without an uncorrectable error");
 
+  // the position leaves as it entered, even when the sideband group is uncorrectable
+  localparam int POS_W = KD_SB_MFAS_LSB + KD_SB_MFAS_W;
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= LAG && $past(
+      in_valid, LAG
+  ) |-> out_sb[POS_W-1:0] == $past(
+      in_sb[POS_W-1:0], LAG
+  ) && out_sb[KD_SB_BREAK:KD_SB_INF] == $past(
+      in_sb[KD_SB_BREAK:KD_SB_INF], LAG
+  ))
+  else $error("delay buffer word left at another position");
+
   // errors are reported only for valid words
   assert property (@(posedge clk) disable iff (!rst_n)
       warm >= LAG && (out_single || out_double) |-> $past(

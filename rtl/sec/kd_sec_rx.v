@@ -1,6 +1,6 @@
 // Receive security datapath. It reads the security overhead of every frame
 // for the association logic, decrypts each SMF that logic accepts while the
-// words wait KD_AES_LAT cycles for their keystream, and hands the received
+// words wait KD_AES_DEPTH cycles for their keystream, and hands the received
 // ciphertext and AAD to the GHASH unit. SMFs that are not decrypted leave as
 // received, and the overhead bytes always leave as zero.
 module kd_sec_rx (
@@ -54,6 +54,9 @@ module kd_sec_rx (
 );
 
   `include "kd_sec_defs.vh"
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kd_aes.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -103,7 +106,7 @@ module kd_sec_rx (
   output wire ev_ecc_corr;
   output wire ev_ecc_uncorr;
 
-  localparam DEPTH = KD_AES_LAT + 1;
+  localparam DEPTH = KD_AES_DEPTH + 1;
   localparam BLK_IDX_W = 16;
 
   // input fields
@@ -283,6 +286,14 @@ module kd_sec_rx (
       .aad_valid (ghs_aad_valid),
       .aad_data  (ghs_aad_data)
   );
+
+  // KD_AES_LAT is a second copy of the keystream latency, used outside the
+  // engine, so a mismatch with the engine's depth stops elaboration here.
+  generate
+    if (KD_AES_LAT != KD_AES_DEPTH) begin : g_latency_check
+      kd_sec_aes_latency_mismatch u_latency_check ();
+    end
+  endgenerate
 
   // delay line to meet the keystream, the decision in flops and the word in the buffer
   reg dl_valid[0:DEPTH-1];

@@ -1,6 +1,6 @@
 // Transmit association controller. Every SMF announced by a header in
 // frames 14-15 of the SMF before it is encrypted in counter mode while its
-// words wait KD_AES_LAT cycles for their keystream, and its tag is sent in
+// words wait KD_AES_DEPTH cycles for their keystream, and its tag is sent in
 // frames 0-1 of the next SMF. SMFs without a header or a ready slot leave
 // as ODU-LCK, and a break ends the SMF in progress without a tag.
 module kd_sec_tx (
@@ -49,6 +49,9 @@ module kd_sec_tx (
 );
 
   `include "kd_sec_defs.vh"
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kd_aes.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -93,7 +96,7 @@ module kd_sec_tx (
   output wire ev_ecc_corr;
   output wire ev_ecc_uncorr;
 
-  localparam DEPTH = KD_AES_LAT + 1;
+  localparam DEPTH = KD_AES_DEPTH + 1;
   localparam BLK_IDX_W = 16;
 
   // word treatment
@@ -258,6 +261,14 @@ module kd_sec_tx (
     aes_blk_ctr[255:128] <= {cfg_aid, cur_ctr, 16'h0000, lane_blk[1]};
     aes_blk_ctr[383:256] <= {cfg_aid, cur_ctr, 16'h0000, lane_blk[2]};
   end
+
+  // KD_AES_LAT is a second copy of the keystream latency, used outside the
+  // engine, so a mismatch with the engine's depth stops elaboration here.
+  generate
+    if (KD_AES_LAT != KD_AES_DEPTH) begin : g_latency_check
+      kd_sec_aes_latency_mismatch u_latency_check ();
+    end
+  endgenerate
 
   // delay line to meet the keystream, the treatment in flops and the word in the buffer
   reg                 dl_valid[0:DEPTH-1];

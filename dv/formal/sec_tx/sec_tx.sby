@@ -24,6 +24,7 @@ opt_clean
 ../../../rtl/include/kd_frame.vh
 ../../../rtl/include/kd_word.vh
 ../../../rtl/include/kd_sec.vh
+../../../rtl/include/kd_aes.vh
 ../../../rtl/include/kd_sec_map.vh
 ../../../rtl/common/kd_secded_enc.v
 ../../../rtl/common/kd_secded_dec.v
