@@ -553,6 +553,9 @@ module tb_sec;
   bit src_running = 0;
   int break_at_frame = -1;
   int break_at_word = 0;
+  // client MFAS jump at word 0 of a frame, which breaks the SMF from there
+  int jump_at_frame = -1;
+  int jump_by = 0;
   bit in_break = 0;
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -594,6 +597,12 @@ module tb_sec;
       if (rst_n && src_running && frames_to_send > 0 && ($urandom_range(99) < src_pct)) begin
         logic [319:0] d;
         logic [SB_W-1:0] sb;
+        if (src_frame == jump_at_frame && src_word == 0) begin
+          src_frame += jump_by;
+          break_at_frame = src_frame;
+          break_at_word = 0;
+          jump_at_frame = -1;
+        end
         source_word(src_frame, src_word, d, sb);
         tx_in_valid = 1;
         tx_in_data = d;

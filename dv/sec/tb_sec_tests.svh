@@ -756,6 +756,39 @@ task automatic run_test(string name);
       expect_ecc(0, 1, 0, 2);
     end
 
+    // The client MFAS jumps by 16 at word 0 of frame 6 of SMF 3, which breaks that SMF, and
+    // the sideband of that first word in the break is uncorrectable on transmit. The word must
+    // leave with its own position and break bit, so the line keeps the jumped MFAS.
+    "ecc_sideband_break": begin
+      jump_at_frame = 16 * 3 + 6;
+      jump_by = 16;
+      tx_sb_q = '{'{16 * 4 + 6, 0, 1}};
+      start_both(0);
+      run_frames(16 * 7);
+      drain();
+      if (tx_spoiled != 1) fail($sformatf("%0d SMFs broken, expected 1", tx_spoiled));
+      if (ev_break_count != 1) fail($sformatf("%0d break events, expected 1", ev_break_count));
+      want = '{V_PASS, V_PASS, V_MISMATCH, V_PASS, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 1, 0, 0);
+    end
+
+    // A realignment marks word 407 of frame 15 of SMF 2 right after word 401, and the sideband
+    // of that first word after the realignment is uncorrectable on receive. It must leave as
+    // word 407 with its break bit, and SMF 3 follows on the usual grid.
+    "ecc_sideband_realign": begin
+      src_pct = 100;
+      rx_pct = 95;
+      realign_at[2] = 1;
+      rx_sb_q = '{'{16 * 2 + 15, 407, 1}};
+      start_both(0);
+      run_frames(16 * 6);
+      drain();
+      want = '{V_PASS, V_LOST, V_PASS};
+      expect_verdicts(want);
+      expect_ecc(0, 0, 0, 1);
+    end
+
     // A flywheel realignment lands on word 407 right after the last word of
     // SMF 2, and word 0 of SMF 3 follows in the next cycle. The loss ends SMF 2
     // as lost and drops the header copies of frames 14 and 15, so SMF 3 is not

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/common/kd_ram_1r1w.v
+rtl/common/kd_secded_enc.v
+rtl/common/kd_secded_dec.v
+rtl/sec/kd_sec_dly.v
+rtl/sec/kd_sec_tx_aad.v
+rtl/sec/kd_sec_tx.v
+rtl/sec/kd_sec_rx_assoc.v
+rtl/sec/kd_sec_rx.v
