@@ -43,6 +43,7 @@ module kd_sec_dly #(
   localparam GROUP_W = 72;
   localparam SB_CODE_W = KD_SB_W + 8;
   localparam RAM_W = GROUPS * GROUP_W + SB_CODE_W;
+
   // The write takes one cycle and the read and its decode two, so the read
   // trails the write by LAG - 3 entries. The buffer is the next power of two
   // above that, which keeps the address wrap free.
