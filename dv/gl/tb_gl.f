@@ -1,4 +1,4 @@
-dv/ram/fakeregfile_128x64.v
+dv/ram/fakeram7_256x32.v
 dv/model/kd_model_pkg.sv
 dv/tb/kd_tb_pkg.sv
 dv/tb/kd_tb_channel.sv

@@ -1,3 +1,3 @@
 +define+KD_RAM_MACROS
-dv/ram/fakeregfile_128x64.v
+dv/ram/fakeram7_256x32.v
 -f dv/fec/tb_fdec.f

@@ -1,16 +1,20 @@
-// One-read one-write RAM wrapper with a registered read port.
-// The behavioural array is what simulation and elaboration see. With
-// MACRO set (synthesis defines KD_RAM_MACROS) the array is tiled from
-// 128 x 64 1R1W register-file macros instead, with the same port timing
-// (read data one cycle after the read enable, no write-through).
+// RAM with one write port and one read port, read data one cycle after the
+// read. Arrays of up to FLOP_DEPTH words are flops. Deeper arrays are split
+// by address parity into two one-port banks, where a read always wins its
+// bank and a write that meets a read waits in a small per-bank buffer until
+// the bank's next free cycle. Reads look into the buffers, so the wrapper
+// behaves as a two-port RAM unless a write finds its buffer full, which is
+// reported on overflow.
 module kd_ram_1r1w #(
-    parameter DEPTH  = 128,
-    parameter WIDTH  = 22,
-    parameter ADDR_W = 7,
+    parameter DEPTH      = 128,
+    parameter WIDTH      = 22,
+    parameter ADDR_W     = 7,
+    parameter BUFFER     = 1,
+    parameter FLOP_DEPTH = 32,
 `ifdef KD_RAM_MACROS
-    parameter MACRO  = 1
+    parameter MACRO      = 1
 `else
-    parameter MACRO  = 0
+    parameter MACRO      = 0
 `endif
 ) (
     input  wire              clk,
@@ -20,113 +24,262 @@ module kd_ram_1r1w #(
     input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output reg  [ WIDTH-1:0] rd_data,
+    output wire [ WIDTH-1:0] rd_data,
     output wire              overflow
 );
 
-  // no write buffer yet
+  localparam COUNT_W = $clog2(BUFFER + 1);
+
+  // buffer fill of both banks, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_rst_n = rst_n;
+  wire [2*COUNT_W-1:0] bank_fill;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign overflow = 1'b0;
 
   generate
-    if (MACRO == 0) begin : g_array
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
+    if (DEPTH <= FLOP_DEPTH) begin : g_flops
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_rst_n = rst_n;
+      /* verilator lint_on UNUSEDSIGNAL */
 
+      reg [WIDTH-1:0] rows[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_r1;
+
+      // a read of the row being written returns the old word
       always @(posedge clk) begin
         if (wr_en) begin
-          mem[wr_addr] <= wr_data;
+          rows[wr_addr] <= wr_data;
         end
-      end
-
-      // a read of the address being written returns the old word
-      always @(posedge clk) begin
         if (rd_en) begin
-          rd_data <= mem[rd_addr];
+          rd_data_r1 <= rows[rd_addr];
         end
       end
 
-    end else begin : g_macro
-      localparam TILE_DEPTH = 128;
-      localparam TILE_WIDTH = 64;
-      localparam TILE_ADDR_W = 7;
-      localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-      localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-      localparam PAD_W = COLUMNS * TILE_WIDTH;
-      localparam ROW_W = (ROWS > 1) ? ADDR_W - TILE_ADDR_W : 1;
+      assign rd_data   = rd_data_r1;
+      assign overflow  = 1'b0;
+      assign bank_fill = {(2 * COUNT_W) {1'b0}};
 
-      // tile address and row select
-      wire [TILE_ADDR_W-1:0] tile_wr_addr;
-      wire [TILE_ADDR_W-1:0] tile_rd_addr;
-      wire [      ROW_W-1:0] wr_row;
-      wire [      ROW_W-1:0] rd_row;
+    end else begin : g_banks
+      localparam ROWS = DEPTH / 2;
+      localparam ROW_W = ADDR_W - 1;
 
-      if (ADDR_W >= TILE_ADDR_W) begin : g_addr_cut
-        assign tile_wr_addr = wr_addr[TILE_ADDR_W-1:0];
-        assign tile_rd_addr = rd_addr[TILE_ADDR_W-1:0];
-      end else begin : g_addr_pad
-        assign tile_wr_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
-        assign tile_rd_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
-      end
+      wire [  ROW_W-1:0] wr_row = wr_addr[ADDR_W-1:1];
+      wire [  ROW_W-1:0] rd_row = rd_addr[ADDR_W-1:1];
 
-      if (ROWS > 1) begin : g_rows
-        assign wr_row = wr_addr[ADDR_W-1:TILE_ADDR_W];
-        assign rd_row = rd_addr[ADDR_W-1:TILE_ADDR_W];
-      end else begin : g_one_row
-        assign wr_row = 1'b0;
-        assign rd_row = 1'b0;
-      end
+      wire [        1:0] lost;
+      wire [        1:0] hit;
+      wire [2*WIDTH-1:0] hit_word;
+      wire [2*WIDTH-1:0] store_word;
 
-      // unused columns of the last tile are written with zero
-      wire [PAD_W-1:0] wr_data_pad;
-      wire [ROWS*PAD_W-1:0] row_data;
+      genvar bank;
+      for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+        wire                    rd_here = rd_en && (rd_addr[0] == bank);
+        wire                    wr_here = wr_en && (wr_addr[0] == bank);
 
-      assign wr_data_pad[WIDTH-1:0] = wr_data;
+        reg  [     COUNT_W-1:0] fill;
+        reg  [BUFFER*ROW_W-1:0] queue_rows;
+        reg  [BUFFER*WIDTH-1:0] queue_words;
 
-      if (PAD_W > WIDTH) begin : g_pad
-        assign wr_data_pad[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
-      end
+        // one access a cycle, the read first, then the oldest waiting write
+        wire                    drain = !rd_here && (fill != {COUNT_W{1'b0}});
+        wire                    direct = !rd_here && (fill == {COUNT_W{1'b0}}) && wr_here;
+        wire                    full = (fill == BUFFER[COUNT_W-1:0]);
+        wire                    append = wr_here && !direct && !(rd_here && full);
 
-      // tiles
-      genvar row;
-      genvar column;
-      for (row = 0; row < ROWS; row = row + 1) begin : g_row
-        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-          fakeregfile_128x64 u_tile (
-              .wclk     (clk),
-              .wen_in   (wr_en && (wr_row == row)),
-              .waddr_in (tile_wr_addr),
-              .wdata_in (wr_data_pad[TILE_WIDTH*column+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (rd_en && (rd_row == row)),
-              .raddr_in (tile_rd_addr),
-              .rdata_out(row_data[PAD_W*row+TILE_WIDTH*column+:TILE_WIDTH])
-          );
+        assign lost[bank] = wr_here && rd_here && full;
+
+        wire store_en = rd_here || drain || direct;
+        wire store_we = drain || direct;
+        wire [ROW_W-1:0] store_row = rd_here ? rd_row : drain ? queue_rows[ROW_W-1:0] : wr_row;
+        wire [WIDTH-1:0] store_data = drain ? queue_words[WIDTH-1:0] : wr_data;
+
+        // write buffer, oldest entry at the bottom
+        wire [COUNT_W-1:0] tail = fill - {{(COUNT_W - 1) {1'b0}}, drain};
+        wire [BUFFER*ROW_W-1:0] kept_rows;
+        wire [BUFFER*WIDTH-1:0] kept_words;
+
+        if (BUFFER > 1) begin : g_shift
+          assign kept_rows = drain ? {{ROW_W{1'b0}}, queue_rows[BUFFER*ROW_W-1:ROW_W]} : queue_rows;
+          assign kept_words = drain ? {{WIDTH{1'b0}}, queue_words[BUFFER*WIDTH-1:WIDTH]} : queue_words;
+        end else begin : g_single
+          assign kept_rows  = queue_rows;
+          assign kept_words = queue_words;
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            fill <= {COUNT_W{1'b0}};
+          end else begin
+            fill <= tail + {{(COUNT_W - 1) {1'b0}}, append};
+          end
+        end
+
+        integer slot;
+
+        always @(posedge clk) begin
+          if (drain || append) begin
+            queue_rows  <= kept_rows;
+            queue_words <= kept_words;
+            for (slot = 0; slot < BUFFER; slot = slot + 1) begin
+              if (append && tail == slot[COUNT_W-1:0]) begin
+                queue_rows[ROW_W*slot+:ROW_W]  <= wr_row;
+                queue_words[WIDTH*slot+:WIDTH] <= wr_data;
+              end
+            end
+          end
+        end
+
+        // newest waiting write to the row being read
+        reg                 bypass_hit;
+        reg     [WIDTH-1:0] bypass_word;
+        integer             entry;
+
+        always @(*) begin
+          bypass_hit  = 1'b0;
+          bypass_word = queue_words[WIDTH-1:0];
+          for (entry = 0; entry < BUFFER; entry = entry + 1) begin
+            if (entry < fill && queue_rows[ROW_W*entry+:ROW_W] == rd_row) begin
+              bypass_hit  = 1'b1;
+              bypass_word = queue_words[WIDTH*entry+:WIDTH];
+            end
+          end
+        end
+
+        assign hit[bank] = rd_here && bypass_hit;
+        assign hit_word[WIDTH*bank+:WIDTH] = bypass_word;
+        assign bank_fill[COUNT_W*bank+:COUNT_W] = fill;
+
+        // one-port store
+        if (MACRO == 0) begin : g_array
+          reg [WIDTH-1:0] cells[0:ROWS-1];
+          reg [WIDTH-1:0] cells_out;
+
+          always @(posedge clk) begin
+            if (store_en) begin
+              if (store_we) begin
+                cells[store_row] <= store_data;
+              end else begin
+                cells_out <= cells[store_row];
+              end
+            end
+          end
+
+          assign store_word[WIDTH*bank+:WIDTH] = cells_out;
+
+        end else begin : g_macro
+          localparam TILE_DEPTH = 256;
+          localparam TILE_WIDTH = 32;
+          localparam TILE_ADDR_W = 8;
+          localparam TILE_ROWS = (ROWS + TILE_DEPTH - 1) / TILE_DEPTH;
+          localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+          localparam PAD_W = COLUMNS * TILE_WIDTH;
+          localparam SEL_W = (TILE_ROWS > 1) ? ROW_W - TILE_ADDR_W : 1;
+
+          wire [TILE_ADDR_W-1:0] tile_addr;
+          wire [      SEL_W-1:0] tile_sel;
+
+          if (ROW_W >= TILE_ADDR_W) begin : g_addr_cut
+            assign tile_addr = store_row[TILE_ADDR_W-1:0];
+          end else begin : g_addr_pad
+            assign tile_addr = {{(TILE_ADDR_W - ROW_W) {1'b0}}, store_row};
+          end
+
+          if (TILE_ROWS > 1) begin : g_sel
+            assign tile_sel = store_row[ROW_W-1:TILE_ADDR_W];
+          end else begin : g_one_row
+            assign tile_sel = 1'b0;
+          end
+
+          // unused columns of the last tile are written with zero
+          wire [PAD_W-1:0] tile_data;
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [TILE_ROWS*PAD_W-1:0] tile_out;
+          /* verilator lint_on UNUSEDSIGNAL */
+
+          assign tile_data[WIDTH-1:0] = store_data;
+
+          if (PAD_W > WIDTH) begin : g_pad
+            assign tile_data[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
+          end
+
+          genvar row;
+          genvar column;
+          for (row = 0; row < TILE_ROWS; row = row + 1) begin : g_row
+            for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+              fakeram7_256x32 u_tile (
+                  .clk    (clk),
+                  .ce_in  (store_en && (tile_sel == row)),
+                  .we_in  (store_we),
+                  .addr_in(tile_addr),
+                  .wd_in  (tile_data[TILE_WIDTH*column+:TILE_WIDTH]),
+                  .rd_out (tile_out[PAD_W*row+TILE_WIDTH*column+:TILE_WIDTH])
+              );
+            end
+          end
+
+          // tile row of the last read
+          reg [SEL_W-1:0] tile_sel_r1;
+
+          always @(posedge clk) begin
+            if (rd_here) begin
+              tile_sel_r1 <= tile_sel;
+            end
+          end
+
+          reg     [WIDTH-1:0] tile_word;
+          integer             index;
+
+          always @(*) begin
+            tile_word = tile_out[WIDTH-1:0];
+            for (index = 1; index < TILE_ROWS; index = index + 1) begin
+              if (tile_sel_r1 == index[SEL_W-1:0]) begin
+                tile_word = tile_out[PAD_W*index+:WIDTH];
+              end
+            end
+          end
+
+          assign store_word[WIDTH*bank+:WIDTH] = tile_word;
         end
       end
 
-      // Only the addressed row is read, and the others hold their last word,
-      // so the output select follows the row of the last read.
-      reg [ROW_W-1:0] rd_row_r1;
+      // The store's read data is taken only in the cycle after a read of
+      // its bank. Any other cycle shows the side register, which holds a
+      // bypassed word or the last word read.
+      reg             rd_valid_r1;
+      reg             hit_r1;
+      reg             bank_r1;
+      reg             overflow_r1;
+      reg [WIDTH-1:0] side_r1;
 
-      always @(posedge clk) begin
-        if (rd_en) begin
-          rd_row_r1 <= rd_row;
-        end
-      end
-
-      integer index;
-
-      always @(*) begin
-        rd_data = row_data[WIDTH-1:0];
-        for (index = 1; index < ROWS; index = index + 1) begin
-          if (rd_row_r1 == index[ROW_W-1:0]) begin
-            rd_data = row_data[PAD_W*index+:WIDTH];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_valid_r1 <= 1'b0;
+          hit_r1      <= 1'b0;
+          bank_r1     <= 1'b0;
+          overflow_r1 <= 1'b0;
+        end else begin
+          rd_valid_r1 <= rd_en;
+          hit_r1      <= |hit;
+          overflow_r1 <= |lost;
+          if (rd_en) begin
+            bank_r1 <= rd_addr[0];
           end
         end
       end
+
+      always @(posedge clk) begin
+        if (!rd_en) begin
+          side_r1 <= rd_data;
+        end else if (hit[1]) begin
+          side_r1 <= hit_word[WIDTH+:WIDTH];
+        end else if (hit[0]) begin
+          side_r1 <= hit_word[0+:WIDTH];
+        end
+      end
+
+      wire [WIDTH-1:0] bank_word = bank_r1 ? store_word[WIDTH+:WIDTH] : store_word[0+:WIDTH];
+
+      assign rd_data  = (rd_valid_r1 && !hit_r1) ? bank_word : side_r1;
+      assign overflow = overflow_r1;
     end
   endgenerate
 
