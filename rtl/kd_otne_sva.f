@@ -1,3 +1,4 @@
+-F common/common_sva.f
 -F lrx/lrx_sva.f
 -F ltx/ltx_sva.f
 -F frm/frm_sva.f

@@ -1,0 +1,1 @@
+kd_ram_1r1w_sva.sv
