@@ -147,3 +147,17 @@ test-formal-lrx:
 	$(call kd_sim,dv/formal/lrx/tb_fv_lrx.f,tb_lrx,4,+MODE=limit +SEED=4 +VALID=100 $(call kd_rand_init,4,kd_lrx),$(BUILD)/test/formal_lrx_limit.log)
 	$(call kd_sim,dv/formal/lrx/tb_fv_lrx.f,tb_lrx,11,+MODE=slip +SEED=11 +VALID=82 $(call kd_rand_init,11,kd_lrx),$(BUILD)/test/formal_lrx_slip.log)
 	$(call kd_sim,dv/formal/lrx/tb_fv_lrx.f,tb_lrx,9,+MODE=cut +SEED=9 +VALID=82 $(call kd_rand_init,9,kd_lrx),$(BUILD)/test/formal_lrx_cut.log)
+
+# RAM wrapper banks and write buffers
+
+.PHONY: formal-ram
+FORMAL_PROOFS += ram
+formal: formal-ram
+
+formal-ram:
+	$(call kd_sby,ram,,ram)
+
+TESTS += test-formal-ram
+test-formal-ram:
+	$(call kd_sim,dv/formal/ram/tb_fv_ram.f,tb_fv_ram,1,,$(BUILD)/test/formal_ram.log)
+	$(call kd_sim,dv/formal/ram/tb_fv_ram.f,tb_fv_ram,2,+DENSITY=100,$(BUILD)/test/formal_ram_full.log)
