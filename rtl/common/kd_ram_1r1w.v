@@ -1,10 +1,8 @@
-// RAM with one write port and one read port, read data one cycle after the
-// read. Arrays of up to FLOP_DEPTH words are flops. Deeper arrays are split
-// by address parity into two one-port banks, where a read always wins its
-// bank and a write that meets a read waits in a small per-bank buffer until
-// the bank's next free cycle. Reads look into the buffers, so the wrapper
-// behaves as a two-port RAM unless a write finds its buffer full, which is
-// reported on overflow.
+// One write port and one read port, read data one cycle after the read.
+// Arrays of up to FLOP_DEPTH words are flops. Deeper ones are split by
+// address parity into two one-port banks, where a read always wins its bank
+// and a write that meets it waits in a small buffer that reads look into.
+// A write that finds its buffer full is dropped and reported on overflow.
 module kd_ram_1r1w #(
     parameter DEPTH      = 128,
     parameter WIDTH      = 22,
