@@ -1,9 +1,15 @@
-# RAM wrapper: array against macro tiles, and the RAM users rerun on the macro models
+# RAM wrapper: both forms against a testbench memory, the buffer rule, and the RAM users on the macro model
 
-TESTS += test-ram test-ram-lrx test-ram-fdec test-ram-sec test-ram-otne
+TESTS += test-ram test-ram-occupancy test-ram-lrx test-ram-fdec test-ram-sec test-ram-otne
 
 test-ram:
 	$(call kd_sim,dv/ram/tb_ram.f,tb_ram,1,,$(BUILD)/ram/ram.log)
+
+# every sequence of six valid, idle and slip events from both distance parities
+test-ram-occupancy:
+	@mkdir -p $(BUILD)/ram
+	$(PYTHON) dv/ram/occupancy.py 6 > $(BUILD)/ram/occupancy.log 2>&1; rc=$$?; cat $(BUILD)/ram/occupancy.log; \
+	  if [ $$rc -ne 0 ] || ! grep -q '^KD-PASS' $(BUILD)/ram/occupancy.log; then echo "FAIL occupancy"; exit 1; fi
 
 test-ram-lrx: model-lib
 	$(call kd_sim,dv/ram/tb_lrx_macro.f,tb_lrx,3,+MODE=random +SEED=3 +VALID=100 $(call kd_rand_init,3,kd_lrx),$(BUILD)/ram/lrx.log)
