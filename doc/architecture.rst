@@ -106,9 +106,134 @@ into a slot by a load command.
 RAMs
 ----
 
-Every RAM sits behind ``kd_ram_1r1w``, which has a behavioural model for simulation. The deskew buffers
-(20 lanes of 128 x 23 bits, a lane word and its feed mark), the decoder's row buffer and the two
-security delay buffers (16 x 438 bits each, ``kd_sec_dly``) carry SECDED, and single and double errors
-can be injected from the register map. A security delay buffer is written and read on every cycle, so
-it needs seven 64-bit macro columns for its bandwidth although it uses only 16 of their 128 rows. We
-still prefer that to 6,700 flops a direction that toggle on every cycle and cannot report an upset.
+Every RAM sits behind ``kd_ram_1r1w``, which has a write port and a read port. Read data comes one
+cycle after ``rd_en`` and holds until the next read, and a read and a write of one address in the same
+cycle return the old word. The deskew buffers (20 lanes of 128 x 23 bits, a lane word and its feed
+mark), the decoder's row buffer (256 x 398) and the two security delay buffers (16 x 438 bits each,
+``kd_sec_dly``) carry SECDED, and single and double errors can be injected from the register map.
+
+The wrapper takes one of two forms, chosen by depth:
+
+- Arrays of up to ``FLOP_DEPTH`` words (32) are flops, one row written per cycle. The delay buffers
+  take this form.
+- Deeper arrays are split by address parity into two banks (bank ``addr[0]``, row ``addr >> 1``) of
+  ``DEPTH / 2`` rows, each a one-port store. Without ``KD_RAM_MACROS`` the store is a behavioural
+  array. With it (``MACRO = 1``, as in synthesis) the store is tiled from the platform's one-port
+  ``fakeram7_256x32``, one tile column per 32 bits and one tile row per 256 rows, with the unused bits
+  of the last column written as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Buffer
+     - Size
+     - Form
+     - Macros
+   * - Deskew, one per lane (``kd_lrx``)
+     - 128 x 23
+     - two banks of 64 rows
+     - 2 each, 40 in all
+   * - Row buffer (``kd_fdec``)
+     - 256 x 398
+     - two banks of 128 rows
+     - 2 x 13 = 26
+   * - Security delay buffer, one per direction (``kd_sec_dly``)
+     - 16 x 438
+     - flops
+     - none
+
+Banks and write buffers
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each bank does one access a cycle. A read always wins its bank. A bank that is not read writes its
+oldest waiting write, or else the incoming write directly. A write that meets a read of its bank waits
+in that bank's write buffer of ``BUFFER`` entries (default 1) and lands in the bank's next free cycle,
+oldest first, so an older write to an address never lands after a newer one. A read looks into its
+bank's buffer and returns the newest waiting write to its address, so the ports behave as a two-port
+RAM. The compare against the buffer is done in the read cycle and registered, which leaves a 2:1 bank
+select and a 2:1 bypass select after the macro's clock-to-output (about 218 ps at the slow corner).
+The read data also holds in that bypass register, because the macro's output is only defined in the
+cycle after a read.
+
+For example, at a write-to-read distance of 2 words, the write of address 10 meets the read of address
+8 in bank 0 and waits. In the next cycle bank 0 is free (the read and the write are both in bank 1),
+so address 10 lands there. The read of address 10 two cycles later finds it in the store.
+
+A write that finds its bank's buffer full while the bank is being read is dropped, and ``overflow``
+rises for one cycle in the cycle after that write. The dropped word is that incoming write, never a
+waiting one, and its address goes on reading the word it held before (the last write to it that was
+kept, which may still be waiting). A reset empties the buffers, so writes waiting at reset are lost
+and the contents are undefined to the users after it.
+
+Buffer fill and the slip rule
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The users read and write on the same valid cycles, so each bank has exactly the capacity it needs on a
+line valid on every cycle. A waiting write can then only drain on an idle cycle (a cycle with neither
+a read nor a write), where both banks drain one entry. The table gives the most writes waiting in one
+bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Pattern
+     - Most waiting
+     - Overflow at ``BUFFER = 1``
+   * - Fixed distance, even (read and write in the same bank)
+     - 1, for one cycle
+     - never
+   * - Fixed distance, odd
+     - 0
+     - never
+   * - One slip, either direction, no idle cycle after it
+     - 1, until the next idle cycle
+     - never
+   * - A second slip with no idle cycle since the first
+     - 2
+     - may
+   * - The skew limit (distance 128, same address in the same cycle)
+     - 1, for one cycle
+     - never
+
+A slip here is any odd change of the write-to-read distance: a write address repeated or skipped, or
+an odd jump of either pointer. It puts two writes in a row into one bank. The rule for the lane
+receiver is a count that goes up by one at each slip and down by one at each idle cycle, never below
+zero. The fill of a bank never exceeds the larger of 1 and that count, so an overflow is possible only
+when a slip takes the count above ``BUFFER``. With the default of one entry this means that after one
+slip with no idle cycle since, a second slip may overflow, and a slip is always safe once an idle cycle
+has passed since the previous one. At the OTU4 rate about 18 percent of cycles are idle, so a waiting
+write lands within a few cycles.
+
+Checks
+^^^^^^
+
+``kd_ram_1r1w_sva`` is bound to every wrapper. It keeps a reference copy of every address and its own
+count of waiting writes per bank, and checks that a write is dropped only with ``overflow`` (and
+``overflow`` only for a dropped write), that every read returns the last word kept at its address,
+that read data holds between reads, and that each bank's fill matches the count and never exceeds
+``BUFFER``. It also rejects at elaboration a ``DEPTH`` above ``2**ADDR_W`` and an odd ``DEPTH`` in the
+bank form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Check
+     - Make target
+   * - Both forms side by side against a testbench memory: lockstep at both distance parities, slips
+       of both directions from both bank phases, 20,000-cycle runs with no idle cycle, reads of
+       waiting writes, same-address accesses, reset with a write waiting, overflow and its lost word,
+       two slips in a row (one overflow each, as the rule allows), random traffic and the flop form
+     - ``test-ram``
+   * - The slip rule over every sequence of six valid, idle and slip events, both parities
+     - ``test-ram-occupancy``
+   * - Proof at eight words in two banks with one and two buffer entries, unbounded
+     - ``formal-ram`` (``dv/formal/README.rst``)
+   * - The users' tests with the macro model
+     - ``test-ram-lrx``, ``test-ram-fdec``, ``test-ram-sec``, ``test-ram-otne``
+
+The macros come with no simulation model, so ``dv/ram/fakeram7_256x32.v`` is our own, written from the
+platform's Liberty and LEF views. The views say nothing of the output after a write or an idle cycle,
+so the model makes it unknown there.

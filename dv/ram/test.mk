@@ -8,7 +8,7 @@ test-ram:
 # every sequence of six valid, idle and slip events from both distance parities
 test-ram-occupancy:
 	@mkdir -p $(BUILD)/ram
-	$(PYTHON) dv/ram/occupancy.py 6 > $(BUILD)/ram/occupancy.log 2>&1; rc=$$?; cat $(BUILD)/ram/occupancy.log; \
+	@$(PYTHON) dv/ram/occupancy.py 6 > $(BUILD)/ram/occupancy.log 2>&1; rc=$$?; cat $(BUILD)/ram/occupancy.log; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^KD-PASS' $(BUILD)/ram/occupancy.log; then echo "FAIL occupancy"; exit 1; fi
 
 test-ram-lrx: model-lib
