@@ -86,8 +86,7 @@ module kd_ram_1r1w_sva #(
     end
   end
 
-  // (a) a write is dropped only with overflow in the next cycle, and
-  // overflow means exactly that
+  // dropped writes and overflow
   a_no_silent_loss :
   assert property (@(posedge clk) disable iff (!rst_n) lost_r1 |-> overflow)
   else $error("a write was dropped without overflow");
@@ -96,19 +95,18 @@ module kd_ram_1r1w_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) overflow |-> lost_r1)
   else $error("overflow without a dropped write");
 
-  // (b) a read returns the last word that landed at its address in an earlier cycle
+  // read data
   a_read_word :
   assert property (@(posedge clk) disable iff (!rst_n) check_r1 |-> rd_data === expected_r1)
   else $error("read %h, expected %h", $sampled(rd_data), $sampled(expected_r1));
 
-  // read data holds between reads
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n) read_seen && !read_r1 |-> rd_data === $past(
       rd_data
   ))
   else $error("read data changed without a read");
 
-  // (c) buffer fill
+  // buffer fill
   if (BANKED) begin : g_fill
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       a_fill_limit :
