@@ -268,9 +268,28 @@ A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect w
 - ``CMD`` has none or more than one of bits 3:0 set, or ``INJECT`` is zero in bits 10:0
 - a transmit key load names the slot shown in ``TX_SLOT_ACTIVE`` while that slot is ready (an empty
   active slot, after zeroize or a datapath reset, can be loaded)
+- a transmit key load names the other transmit slot while ``TX_SLOT_DRAIN`` is set
 - a key load names a direction whose ``TX_KEY_BUSY`` or ``RX_KEY_BUSY`` is set
 
 A receive key load is never refused for its slot, because the far end picks the slot in use.
+
+A transmit slot stays in use after a switch away from it. ``TX_SLOT_ACTIVE`` turns to the new slot at
+the header in frame 14, but the SMF in progress is still encrypted under the old slot and its tag goes
+out in frames 0 and 1 of the next SMF. ``TX_SLOT_DRAIN`` is set while the slot that is not active still
+carries any of these:
+
+- a header that names it
+- an SMF under it at the input of the security unit or in its delay line
+- the GHASH of an SMF under it, or the tag of such an SMF that has not been sent yet
+
+The datapath clears the bit in the ``clk`` cycle after the word that carries the last tag bytes (word
+306 of frame 1, in the fourth row) has left the security unit, and ``STATUS`` shows it two or three
+``pclk`` cycles later. From the first access that reads it clear, the old slot can be loaded. An SMF
+under the old slot that ends without a tag (a break, an uncorrectable delay buffer word, secure mode
+cleared or a zeroize) frees the slot once its last word has left. For example, after a switch from slot
+0 to slot 1 requested in SMF 7, the header in frame 14 of SMF 7 names slot 1, SMF 7 is the last under
+slot 0, and slot 0 can be loaded from late in frame 1 of SMF 8. Loads of slot 0 in frames 14 and 15 of
+SMF 7 and in frames 0 and 1 of SMF 8 are refused.
 
 ``ZEROIZE`` clears keys only. The transmit counters and receive floors keep their values, and a snapshot
 after a zeroize still reads them in ``TX_CTR0`` to ``RX_FLOOR1``. This is safe because no SMF is
@@ -323,6 +342,8 @@ has cleared, further loads are accepted while the slot is still not ready:
    * - The active transmit slot
      - Refused once the slot is ready. While it is still loading, it is taken as a load of the same
        slot
+   * - The transmit slot just switched away from
+     - Refused while ``TX_SLOT_DRAIN`` is set
 
 A ``TX_SLOT`` change to a slot that is still loading takes effect at the first header sent after the slot
 reads ready, and a receive load of the standby slot in traffic costs no SMF. After the far end has
@@ -400,11 +421,14 @@ STATUS
    * - 22
      - ``DP_READY``
      - The datapath is out of reset and reachable
+   * - 23
+     - ``TX_SLOT_DRAIN``
+     - The transmit slot that is not ``TX_SLOT_ACTIVE`` still carries an SMF or its tag (see `Commands`_)
    * - 31:24
      - ``KEY_STAGED``
      - Bit ``k`` set when ``KEYk`` was written since the staging was last cleared
 
-Bits 19:0 and ``LANE_LOCK`` come from the datapath through two-flop synchronizers, so they lag the
+Bits 19:0, bit 23 and ``LANE_LOCK`` come from the datapath through two-flop synchronizers, so they lag the
 datapath by two or three ``pclk`` cycles. They read zero while ``DP_READY`` is clear.
 
 ALARM and the interrupt
