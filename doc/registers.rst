@@ -318,11 +318,37 @@ write ``KEY0`` to ``KEY7``, then 5 to ``LOAD_CTR_LO`` and 0 to ``LOAD_CTR_HI``, 
 A load runs in two steps in the datapath. The key expansion and the hash key H = E(K, 0) take about 70
 ``clk`` cycles, during which ``TX_KEY_BUSY`` or ``RX_KEY_BUSY`` is set without a break. The powers of H
 for the GHASH merge then take about 780 cycles more, and only then does the slot read ready, about 855
-cycles (1.7 frames) after the load. In between, the slot reads neither busy nor ready. Each direction
-makes one table of powers at a time, so when both slots of a direction wait, slot 0 goes first, and a
-slot reads ready at most about 1,650 cycles after the last load of its direction. A load is complete
-when its slot reads ready, and a slot never reads ready with the hash key of an earlier key. These
-figures were measured by ``make test-sec-real-overlap_idle``.
+cycles (1.7 frames) after the load. In between, the slot reads neither busy nor ready. A load is
+complete when its slot reads ready, and a slot never reads ready with the hash key of an earlier key.
+These figures were measured by ``make test-sec-real-overlap_idle``.
+
+Each direction makes one table of powers at a time. When both slots of a direction wait, the slot
+whose table was not made last goes first, so a slot waits for at most one table of the other slot,
+however often that slot is reloaded. A slot therefore reads ready at most 1,650 ``clk`` cycles after
+the load pulse of its own last load, whatever the other slot does. ``STATUS`` shows it two or three
+``pclk`` cycles later. The bound adds up from the longest case, in which the other slot's table has
+just started when this slot's hash key arrives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - ``clk`` cycles
+   * - Key expansion and hash key, with one cycle of wait for a free AES lane in traffic
+     - 71
+   * - The other slot's table
+     - 783
+   * - Handover, one cycle more if a hash key arrives in that cycle
+     - 2
+   * - This slot's table, one cycle to start and 46 multiplications of 17 cycles
+     - 783
+   * - Total
+     - 1,639
+
+``make test-sec-real-table_order`` reloads slot 0 of both directions as soon as the busy bit allows
+while slot 1 waits, and then puts a reload of slot 1 behind a whole table of slot 0. It measured 926
+and 1,637 cycles in both directions.
 
 A further load of the same direction during the busy time is refused (see Commands). Once the busy bit
 has cleared, further loads are accepted while the slot is still not ready:

@@ -75,6 +75,7 @@ module tb_sec;
   logic tx_aad_valid, tx_hash_valid;
   logic [127:0] tx_aad_data, tx_hash;
   logic tx_slot_active;
+  logic [1:0] tx_slot_in_use = 2'b00;
   logic [63:0] tx_ctr0, tx_ctr1;
   logic tx_ev_smf, tx_ev_break;
   logic tx_ev_ecc_corr, tx_ev_ecc_uncorr;

@@ -154,6 +154,75 @@ if (rst_n && u_tx.hdr_take) begin
   pick_ready.push_back(tx_ready[cfg_tx_slot]);
 end
 
+// cycle of the latest load of each direction (1 transmit, 0 receive) and slot
+longint unsigned ld_cycle[2][2];
+always @(posedge clk) begin
+  if (key_ld_tx) ld_cycle[1][key_ld_slot] <= cycle;
+  if (key_ld_rx) ld_cycle[0][key_ld_slot] <= cycle;
+end
+
+// The longest wait for a table: slot 1 is reloaded while its earlier table runs and slot 0
+// waits, so slot 0's table goes first and slot 1 waits for all of it. Both directions at once,
+// with no traffic.
+task automatic worst_table_wait();
+  longint unsigned t_load[2];
+  longint signed t_hkey[2] = '{-1, -1};
+  longint signed t_ready[2] = '{-1, -1};
+  int n = 0;
+  wait_engines_idle();
+  drive_loads('{'{1, 1, tx_key[1], 5000}, '{0, 1, rx_key[1], 0}}, 0);
+  wait_engines_idle();
+  drive_loads('{'{1, 0, rand_key(), 3}, '{0, 0, rand_key(), 0}}, 0);
+  wait_engines_idle();
+  drive_loads('{'{1, 1, tx_key[1], 6000}, '{0, 1, rx_key[1], 0}}, 0);
+  t_load[0] = ld_cycle[1][1];
+  t_load[1] = ld_cycle[0][1];
+  while ((t_ready[0] < 0 || t_ready[1] < 0) && n < 4 * KEY_READY_BOUND) begin
+    @(posedge clk);
+    #0.1;
+    n++;
+    if (t_hkey[0] < 0 && u_tx_aes.hkey_valid && u_tx_aes.hkey_slot) t_hkey[0] = cycle;
+    if (t_hkey[1] < 0 && u_rx_aes.hkey_valid && u_rx_aes.hkey_slot) t_hkey[1] = cycle;
+    if (t_ready[0] < 0 && tx_ready == 2'b11) t_ready[0] = cycle;
+    if (t_ready[1] < 0 && rx_ready == 2'b11) t_ready[1] = cycle;
+  end
+  for (int d = 0; d < 2; d++) begin
+    string dir = d == 0 ? "tx" : "rx";
+    if (t_ready[d] < 0) begin
+      fail($sformatf("%s slot 1 not ready %0d cycles after its reload", dir, n));
+    end else begin
+      $display("tb_sec table_order: %s slot 1 behind a whole slot 0 table, hash key %0d and ready %0d cycles after its load",
+               dir, t_hkey[d] - t_load[d], t_ready[d] - t_load[d]);
+      if (t_ready[d] - t_load[d] > KEY_READY_BOUND)
+        fail($sformatf("%s slot 1 ready %0d cycles after its reload, bound %0d", dir, t_ready[d] - t_load[d],
+                       KEY_READY_BOUND));
+    end
+  end
+endtask
+
+task automatic wait_engines_idle();
+  do begin
+    @(posedge clk);
+    #0.1;
+  end while (tx_busy || rx_busy);
+endtask
+
+// slot ready after its load, in clk cycles, whatever the other slot of its direction does
+localparam int KEY_READY_BOUND = 1650;
+
+// cycle in which the word that carries the tag bytes of frame 1 left the transmitter
+longint signed tag_left_cycle = -1;
+always @(posedge clk)
+if (rst_n && tx_out_valid && tx_out_sb[SB_WIDX+:9] == 306 && tx_out_sb[SB_MFAS+:4] == 1) tag_left_cycle <= cycle;
+
+// A transmit load as the management unit judges it: refused while the engine is busy, for the
+// active slot while it is ready, and for the other slot while it still carries an SMF or its tag.
+function automatic bit tx_load_refused(bit slot);
+  if (tx_busy) return 1;
+  if (slot == tx_slot_active) return tx_ready[slot];
+  return tx_slot_in_use[slot];
+endfunction
+
 task automatic run_test(string name);
   verdict_e want[$];
   case (name)
@@ -914,6 +983,116 @@ task automatic run_test(string name);
         $display("tb_sec overlap_switch: %0d of %0d header choices met a requested slot still loading", late,
                  tx_hdr_log.size());
       end
+    end
+
+    // Slot 1 of both directions is loaded while slot 0 makes its table, and slot 0 is then
+    // reloaded as soon as each busy clears. Slot 1 must read ready within the bound of the
+    // register map and then carry traffic whose tags and verdicts match the model.
+    "table_order": begin
+      logic [255:0] key = rand_key();
+      longint signed t_ready[2] = '{-1, -1};
+      longint unsigned t_load[2];
+      int reloads = 0;
+      int n = 0;
+      bit storm = 1;
+      cfg_tx_slot = 1;
+      drive_loads('{'{1, 0, rand_key(), 1}, '{0, 0, rand_key(), 0}}, 0);
+      wait_engines_idle();
+      drive_loads('{'{1, 1, key, 300}, '{0, 1, key, 0}}, 0);
+      t_load[0] = ld_cycle[1][1];
+      t_load[1] = ld_cycle[0][1];
+      fork
+        while (storm) begin
+          @(posedge clk);
+          #0.1;
+          if (storm && !tx_busy && !rx_busy) begin
+            drive_loads('{'{1, 0, rand_key(), 7}, '{0, 0, rand_key(), 0}}, 0);
+            reloads++;
+          end
+        end
+      join_none
+      while ((t_ready[0] < 0 || t_ready[1] < 0) && n < 4 * KEY_READY_BOUND) begin
+        @(posedge clk);
+        #0.1;
+        n++;
+        if (t_ready[0] < 0 && tx_ready[1]) t_ready[0] = cycle;
+        if (t_ready[1] < 0 && rx_ready[1]) t_ready[1] = cycle;
+      end
+      for (int d = 0; d < 2; d++) begin
+        string dir = d == 0 ? "tx" : "rx";
+        if (t_ready[d] < 0) begin
+          fail($sformatf("%s slot 1 not ready %0d cycles after its load, slot 0 reloaded %0d times", dir, n,
+                         reloads));
+        end else begin
+          $display("tb_sec table_order: %s slot 1 ready %0d cycles after its load, slot 0 reloaded %0d times",
+                   dir, t_ready[d] - t_load[d], reloads);
+          if (t_ready[d] - t_load[d] > KEY_READY_BOUND)
+            fail($sformatf("%s slot 1 ready %0d cycles after its load, bound %0d", dir, t_ready[d] - t_load[d],
+                           KEY_READY_BOUND));
+        end
+      end
+      frames_to_send = 16 * 4;
+      src_running = 1;
+      wait_frame(16 * 2);
+      storm = 0;
+      drain();
+      clean_run(want, 4);
+      expect_verdicts(want);
+      foreach (tx_hdr_log[i])
+      if (tx_hdr_log[i][63] != 1) fail($sformatf("header %0d names slot 0", i));
+      if (tx_hdr_log.size() != 4) fail($sformatf("%0d headers sent, expected 4", tx_hdr_log.size()));
+      worst_table_wait();
+    end
+
+    // Traffic switches from slot 0 to slot 1 in SMF 2, so SMF 2 is the last under slot 0 and
+    // its tag leaves in frame 1 of SMF 3. A transmit load of slot 0 is offered in every cycle
+    // from frame 13 of SMF 2 and must be refused until the cycle after the tag word has left.
+    // The first accepted load must leave SMF 2, its tag and SMF 3 intact at the far end.
+    "drain_load": begin
+      logic [255:0] key = rand_key();
+      longint unsigned first_ok;
+      bit first_frame[16];
+      start_both(0);
+      load_key(1, 1, rand_key(), 64'd500);
+      load_key(0, 1, tx_key[1], 64'd0);
+      frames_to_send = 16 * 8;
+      src_running = 1;
+      wait_frame(16 * 2 + 3);
+      cfg_tx_slot = 1;
+      wait_frame(16 * 2 + 13);
+      do begin
+        @(posedge clk);
+        #0.1;
+        first_frame[src_frame%16] = 1;
+      end while (tx_load_refused(0) && src_frame < 16 * 4);
+      first_ok = cycle;
+      for (int f = 0; f < 16; f++)
+      if (first_frame[f] != (f inside {13, 14, 15, 0, 1}))
+        fail($sformatf("frame %0d %s while slot 0 was refused", f, first_frame[f] ? "seen" : "not seen"));
+      if (first_ok != tag_left_cycle + 1)
+        fail($sformatf("slot 0 accepted in cycle %0d, the tag word of SMF 3 left in cycle %0d", first_ok,
+                       tag_left_cycle));
+      else
+        $display("tb_sec drain_load: slot 0 refused from frame 13 of SMF 2, accepted in the cycle after the tag word of SMF 3 left");
+      key_ld_slot = 0;
+      key_ld_key = key;
+      key_ld_ctr = 64'd900;
+      key_ld_tx = 1;
+      tx_key[0] = key;
+      exp_ctr[0] = 64'd900;
+      @(posedge clk);
+      #0.1;
+      key_ld_tx = 0;
+      wait_rx_frame(16 * 3 + 3);
+      load_rx_in_gap(0, key, 64'd0);
+      wait_frame(16 * 5 + 3);
+      cfg_tx_slot = 0;
+      drain();
+      clean_run(want, 8);
+      expect_verdicts(want);
+      if (tx_hdr_log.size() != 8 || tx_hdr_log[1][63] != 0 || tx_hdr_log[2][63] != 1 || tx_hdr_log[4][63] != 1 ||
+          tx_hdr_log[5][63] != 0 || tx_hdr_log[5][62:0] != 900)
+        fail("headers did not follow the switches, or slot 0 did not restart from the loaded counter");
     end
 
     default: fail($sformatf("no test named %s", name));

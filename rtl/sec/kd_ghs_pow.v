@@ -1,7 +1,8 @@
 // Hash key store and the powers of H that the GHASH merge needs, per key slot.
 // A new H is stored at once and an iterative multiplier, 8 bits of y a cycle,
 // then fills H^2..H^16, the eleven AAD weights above H^15233 and the weighted
-// length block. A slot is ready when its table is complete.
+// length block. A slot is ready when its table is complete. Tables are made one
+// at a time, taking turns when both slots wait.
 module kd_ghs_pow (
     clk,
     rst_n,
@@ -65,7 +66,9 @@ module kd_ghs_pow (
   reg [KD_BLK_W-1:0] ghs_mul_x_next;
 
   wire ghs_done = ghs_run && ghs_step == LAST_STEP;
-  wire ghs_next_slot = !ghs_pending[0];
+  // With both slots waiting, the slot not served last goes first. A slot reloaded faster than
+  // its table takes would otherwise keep the other slot waiting for ever.
+  wire ghs_next_slot = (&ghs_pending) ? !ghs_slot : ghs_pending[1];
   wire ghs_restart = hkey_valid && ghs_busy && hkey_slot == ghs_slot;
   wire [KD_GHS_POWER_W-1:0] ghs_dest;
   wire ghs_write = ghs_done && (ghs_phase == PH_SMALL || ghs_phase == PH_BIG ||

@@ -12,13 +12,16 @@ module kd_ghs_sva #(
     parameter MERGE_DONE = 9,
     // the gap that the unit's proof covers
     parameter START_GAP = 7,
-    parameter LOOP = 5
+    parameter LOOP = 5,
+    // one table of the other slot, two cycles to pick, then its own table
+    parameter TABLE_BOUND = 1570
 ) (
     clk,
     rst_n,
     zeroize,
     hkey_valid,
     hkey_slot,
+    slot_ready,
     in_valid,
     in_widx,
     in_start,
@@ -38,6 +41,7 @@ module kd_ghs_sva #(
 );
 
   `include "kd_frame.vh"
+  `include "kd_sec.vh"
   `include "kd_aes.vh"
 
   input logic clk;
@@ -45,6 +49,7 @@ module kd_ghs_sva #(
   input logic zeroize;
   input logic hkey_valid;
   input logic hkey_slot;
+  input logic [KD_SLOTS-1:0] slot_ready;
   input logic in_valid;
   input logic [KD_WIDX_W-1:0] in_widx;
   input logic in_start;
@@ -120,6 +125,35 @@ module kd_ghs_sva #(
     ghs_end_s2 ##1 (!zeroize && !(hkey_valid && hkey_slot == ghs_merge_slot)) [* MERGE_DONE] |=>
     hash_valid);
 
+  // a slot's table is ready within TABLE_BOUND cycles of its hash key, whatever the other slot does
+  logic [KD_SLOTS-1:0] table_waiting;
+  logic [11:0] table_wait[KD_SLOTS];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_waiting <= '0;
+      for (int slot = 0; slot < KD_SLOTS; slot++) table_wait[slot] <= '0;
+    end else begin
+      for (int slot = 0; slot < KD_SLOTS; slot++) begin
+        if (zeroize) begin
+          table_waiting[slot] <= 1'b0;
+        end else if (hkey_valid && hkey_slot == slot) begin
+          table_waiting[slot] <= 1'b1;
+          table_wait[slot] <= '0;
+        end else if (table_waiting[slot]) begin
+          table_waiting[slot] <= !slot_ready[slot];
+          table_wait[slot] <= table_wait[slot] + 12'd1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar slot = 0; slot < KD_SLOTS; slot++) begin : g_table
+      a_table_in_time :
+      assert property (@(posedge clk) disable iff (!rst_n) table_waiting[slot] |-> table_wait[slot] <= TABLE_BOUND);
+    end
+  endgenerate
+
   a_hash_only_from_merge :
   assert property (@(posedge clk) disable iff (!rst_n) hash_valid |-> $past(
       ghs_merge_step
@@ -142,6 +176,7 @@ bind kd_ghs kd_ghs_sva #(
     .zeroize       (zeroize),
     .hkey_valid    (hkey_valid),
     .hkey_slot     (hkey_slot),
+    .slot_ready    (slot_ready),
     .in_valid      (in_valid),
     .in_widx       (in_widx),
     .in_start      (in_start),
