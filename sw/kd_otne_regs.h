@@ -135,6 +135,7 @@
 #define KD_ST_CMD_BUSY         (1u << 20)
 #define KD_ST_CFG_BUSY         (1u << 21)
 #define KD_ST_DP_READY         (1u << 22)
+#define KD_ST_TX_SLOT_DRAIN    (1u << 23)
 #define KD_ST_KEY_STAGED_MASK  0xFF000000u
 #define KD_ST_KEY_STAGED_SHIFT 24
 

@@ -38,6 +38,7 @@ module tb_mgt;
   localparam ST_CMD_BUSY = 20;
   localparam ST_CFG_BUSY = 21;
   localparam ST_DP_READY = 22;
+  localparam ST_TX_SLOT_DRAIN = 23;
 
   localparam AL_LOF = 2;
   localparam AL_SKEW_ERR = 10;
@@ -120,6 +121,7 @@ module tb_mgt;
 
   reg  [ 19:0] st_lane_lock = '0;
   reg  [ 19:0] st_bits = 20'h1;
+  reg  [  1:0] st_in_use = 2'b00;
   reg  [ 63:0] val                [           4];
   reg  [  7:0] inc                [ALL_COUNTERS];
   reg  [ 17:0] ev_alarm = '0;
@@ -215,6 +217,7 @@ module tb_mgt;
       .st_rx_state        (st_bits[17:16]),
       .st_tx_key_busy     (st_bits[18]),
       .st_rx_key_busy     (st_bits[19]),
+      .st_tx_slot_in_use  (st_in_use),
       .val_tx_ctr0        (val[0]),
       .val_tx_ctr1        (val[1]),
       .val_rx_floor0      (val[2]),
@@ -378,7 +381,9 @@ module tb_mgt;
 
   function automatic logic [31:0] status_expected(input bit cmd_busy, input bit cfg_busy,
                                                   input bit dp_ready);
-    return {m_key_staged, 1'b0, dp_ready, cfg_busy, cmd_busy, dp_ready ? st_bits : 20'h0};
+    return {
+      m_key_staged, dp_ready && st_in_use[!st_bits[10]], dp_ready, cfg_busy, cmd_busy, dp_ready ? st_bits : 20'h0
+    };
   endfunction
 
   task automatic wait_idle(input string what);
@@ -805,6 +810,55 @@ module tb_mgt;
     for (int b = 0; b < 11; b++)
       check(inj_pulses[b] == 1, $sformatf("injection line %0d pulsed %0d times", b, inj_pulses[b]));
     check(inj_last == 11'h2AA, "injection lines not pulsed together");
+  endtask
+
+  // A load of the transmit slot switched away from is refused while that slot's own in-use bit
+  // is set, which STATUS shows as TX_SLOT_DRAIN. Receive loads and the active slot keep their rules.
+  task automatic test_drain();
+    logic [31:0] s;
+    bit err;
+    int n = loads.size();
+    st_bits[10] = 1'b1;
+    st_bits[13:12] = 2'b11;
+    st_in_use = 2'b11;
+    for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
+    repeat (4) @(posedge pclk);
+    rd(R_STATUS, s, err);
+    check(!err && s[ST_TX_SLOT_DRAIN], "TX_SLOT_DRAIN clear while transmit slot 0 drains");
+    rd_check(R_STATUS, status_expected(0, 0, 1));
+    wr(R_CMD, CMD_KEY_LOAD, 1);
+    wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1, 1);
+    wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX);
+    m_key = 0;
+    m_key_staged = 0;
+    m_load_ctr = 0;
+    wait_idle("receive load while transmit slot 0 drains");
+    check(loads.size() == n + 1 && loads[n].rx && !loads[n].slot, "receive load refused while a transmit slot drains");
+
+    // the active slot's own bit does not drain it, so the other slot loads
+    st_bits[10] = 1'b0;
+    st_in_use = 2'b01;
+    repeat (4) @(posedge pclk);
+    rd_check(R_STATUS, status_expected(0, 0, 1));
+    wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
+    wait_idle("load of the idle transmit slot");
+    check(loads.size() == n + 2 && !loads[n+1].rx && loads[n+1].slot, "idle transmit slot 1 not loaded");
+
+    // slot 0 drains after a switch to slot 1, and loads once its bit clears
+    st_bits[10] = 1'b1;
+    repeat (4) @(posedge pclk);
+    rd_check(R_STATUS, status_expected(0, 0, 1));
+    wr(R_CMD, CMD_KEY_LOAD, 1);
+    st_in_use = 2'b00;
+    repeat (4) @(posedge pclk);
+    rd(R_STATUS, s, err);
+    check(!err && !s[ST_TX_SLOT_DRAIN], "TX_SLOT_DRAIN set after transmit slot 0 drained");
+    wr(R_CMD, CMD_KEY_LOAD);
+    wait_idle("load of the drained transmit slot");
+    check(loads.size() == n + 3 && !loads[n+2].rx && !loads[n+2].slot, "drained transmit slot 0 not loaded");
+    st_bits[10] = 1'b0;
+    st_bits[13:12] = 2'b00;
+    repeat (4) @(posedge pclk);
   endtask
 
   task automatic test_snapshots();
@@ -1288,6 +1342,7 @@ module tb_mgt;
 
     test_registers();
     test_keys();
+    test_drain();
     test_snapshots();
     test_saturation();
     test_alarms();

@@ -75,7 +75,7 @@ module tb_sec;
   logic tx_aad_valid, tx_hash_valid;
   logic [127:0] tx_aad_data, tx_hash;
   logic tx_slot_active;
-  logic [1:0] tx_slot_in_use = 2'b00;
+  logic [1:0] tx_slot_in_use;
   logic [63:0] tx_ctr0, tx_ctr1;
   logic tx_ev_smf, tx_ev_break;
   logic tx_ev_ecc_corr, tx_ev_ecc_uncorr;
@@ -141,6 +141,7 @@ module tb_sec;
       .ghs_hash_valid(tx_hash_valid),
       .ghs_hash      (tx_hash),
       .slot_active   (tx_slot_active),
+      .slot_in_use   (tx_slot_in_use),
       .ctr0          (tx_ctr0),
       .ctr1          (tx_ctr1),
       .ev_smf        (tx_ev_smf),

@@ -17,6 +17,6 @@ test-sec-%: model-lib
 	$(call kd_sim,dv/sec/tb_sec.f,tb_sec,1,+TEST=$* $(SEC_RAND),$(BUILD)/sec/$*.log)
 
 # key table order and transmit slot drain, with the real engines only
-SEC_KEY_TESTS := table_order
+SEC_KEY_TESTS := table_order drain_load
 
 TESTS += $(addprefix test-sec-real-,$(SEC_KEY_TESTS))

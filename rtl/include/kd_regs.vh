@@ -87,6 +87,7 @@ localparam KD_ST_RX_KEY_BUSY = 19;
 localparam KD_ST_CMD_BUSY = 20;
 localparam KD_ST_CFG_BUSY = 21;
 localparam KD_ST_DP_READY = 22;
+localparam KD_ST_TX_SLOT_DRAIN = 23;
 localparam KD_ST_KEY_STAGED = 24;
 localparam KD_ST_DP_W = 20;
 

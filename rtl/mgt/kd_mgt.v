@@ -69,6 +69,7 @@ module kd_mgt (
     st_rx_slot_ready,
     st_tx_key_busy,
     st_rx_key_busy,
+    st_tx_slot_in_use,
     val_tx_ctr0,
     val_tx_ctr1,
     val_rx_floor0,
@@ -176,6 +177,7 @@ module kd_mgt (
   input wire [1:0] st_rx_slot_ready;
   input wire st_tx_key_busy;
   input wire st_rx_key_busy;
+  input wire [KD_SLOTS-1:0] st_tx_slot_in_use;
   input wire [KD_CTR_W-1:0] val_tx_ctr0;
   input wire [KD_CTR_W-1:0] val_tx_ctr1;
   input wire [KD_CTR_W-1:0] val_rx_floor0;
@@ -251,14 +253,15 @@ module kd_mgt (
   };
   wire [KD_ST_DP_W-1:0] mgt_status_p;
   wire [KD_LANES-1:0] mgt_lane_lock_p;
+  wire [KD_SLOTS-1:0] mgt_tx_in_use_p;
 
   kd_sync2 #(
-      .WIDTH(40)
+      .WIDTH(KD_SLOTS + KD_LANES + KD_ST_DP_W)
   ) u_status_sync (
       .clk  (pclk),
       .rst_n(presetn),
-      .din  ({st_lane_lock, mgt_status_c}),
-      .dout ({mgt_lane_lock_p, mgt_status_p})
+      .din  ({st_tx_slot_in_use, st_lane_lock, mgt_status_c}),
+      .dout ({mgt_tx_in_use_p, mgt_lane_lock_p, mgt_status_p})
   );
 
   // alarm events into pclk
@@ -357,6 +360,7 @@ module kd_mgt (
       .dp_ready    (mgt_dp_ready),
       .dp_status   (mgt_status_p),
       .dp_lane_lock(mgt_lane_lock_p),
+      .dp_tx_in_use(mgt_tx_in_use_p),
       .dp_events   (mgt_events_p),
       .bank_sel    (mgt_bank_sel),
       .bank_rdata  (mgt_bank_rdata),

@@ -18,6 +18,7 @@ module kd_mgt_regs (
     dp_ready,
     dp_status,
     dp_lane_lock,
+    dp_tx_in_use,
     dp_events,
     bank_sel,
     bank_rdata,
@@ -55,6 +56,7 @@ module kd_mgt_regs (
   input wire dp_ready;
   input wire [KD_ST_DP_W-1:0] dp_status;
   input wire [KD_LANES-1:0] dp_lane_lock;
+  input wire [KD_SLOTS-1:0] dp_tx_in_use;
   input wire [KD_AL_EVENTS-1:0] dp_events;
   // snapshot bank read port
   output reg [5:0] bank_sel;
@@ -153,8 +155,16 @@ module kd_mgt_regs (
   // an active slot that is empty (after zeroize or a datapath reset) may be loaded
   wire load_tx_active = !cmd_dir_rx && (cmd_load_slot == dp_status[ST_TX_SLOT_ACTIVE]) &&
       dp_status[ST_TX_SLOT_READY+cmd_load_slot];
+  // The slot switched away from stays in use until the tag of its last SMF has left. Its own bit
+  // is read, not the STATUS field, because TX_SLOT_ACTIVE may turn a pclk cycle before or after
+  // the bits of the two slots in the synchronizer.
+  wire tx_active_slot = dp_status[ST_TX_SLOT_ACTIVE];
+  wire load_tx_drain = !cmd_dir_rx && (cmd_load_slot != tx_active_slot) &&
+      dp_tx_in_use[cmd_load_slot];
+  wire tx_drain = dp_tx_in_use[!tx_active_slot];
   wire load_engine_busy = cmd_dir_rx ? dp_status[ST_RX_KEY_BUSY] : dp_status[ST_TX_KEY_BUSY];
-  wire load_refused = pwdata[KD_CMD_KEY_LOAD] && (load_tx_active || load_engine_busy);
+  wire load_refused = pwdata[KD_CMD_KEY_LOAD] && (load_tx_active || load_tx_drain ||
+                                                  load_engine_busy);
   wire cmd_refused = cmd_busy || !dp_ready || !cmd_one_hot || load_refused;
   wire inj_refused = cmd_busy || !dp_ready || (pwdata[KD_INJ_W-1:0] == {KD_INJ_W{1'b0}});
 
@@ -180,7 +190,12 @@ module kd_mgt_regs (
 
   // read data
   wire [31:0] status_word = {
-    key_staged_q, 1'b0, dp_ready, cfg_busy, cmd_busy, dp_status & {KD_ST_DP_W{dp_ready}}
+    key_staged_q,
+    tx_drain && dp_ready,
+    dp_ready,
+    cfg_busy,
+    cmd_busy,
+    dp_status & {KD_ST_DP_W{dp_ready}}
   };
 
   always @* begin

@@ -40,6 +40,7 @@ module kd_sec_tx (
     ghs_hash_valid,
     ghs_hash,
     slot_active,
+    slot_in_use,
     ctr0,
     ctr1,
     ev_smf,
@@ -86,6 +87,7 @@ module kd_sec_tx (
   input wire ghs_hash_valid;
   input wire [KD_BLK_W-1:0] ghs_hash;
   output wire slot_active;
+  output reg [KD_SLOTS-1:0] slot_in_use;
   output wire [KD_CTR_W-1:0] ctr0;
   output wire [KD_CTR_W-1:0] ctr1;
   output reg ev_smf;
@@ -365,6 +367,7 @@ module kd_sec_tx (
   reg ot_inj_pend;
   reg [KD_CTR_W-1:0] ot_smf_ctr;
   reg ot_smf_slot;
+  reg ot_tag_slot;
 
   // security overhead of the frame at the output
   wire ot_hdr_frame = (ot_frame == KD_HDR_FRAME0[3:0]) || (ot_frame == KD_HDR_FRAME1[3:0]);
@@ -428,6 +431,7 @@ module kd_sec_tx (
       ot_tag_carried <= 1'b0;
       ot_inj_pend <= 1'b0;
       ot_smf_slot <= 1'b0;
+      ot_tag_slot <= 1'b0;
     end else begin
       ghs_in_valid <= 1'b0;
       ghs_in_start <= 1'b0;
@@ -448,6 +452,7 @@ module kd_sec_tx (
             ghs_in_end <= 1'b1;
             ot_ghs_on <= 1'b0;
             ot_hash_wait <= 1'b1;
+            ot_tag_slot <= ot_smf_slot;
             ot_tag_carried <= 1'b0;
           end
         end else begin
@@ -483,6 +488,25 @@ module kd_sec_tx (
         ot_tag_ok <= 1'b0;
       end
     end
+  end
+
+  // Slots that still carry a header, words, a GHASH or a tag. Management refuses a load of the
+  // slot switched away from until its bit clears, which is in the cycle after the tag word left.
+  reg     [KD_SLOTS-1:0] tx_use_now;
+  integer                stage;
+  always @(*) begin
+    tx_use_now = {KD_SLOTS{1'b0}};
+    if (tx_hdr_valid) tx_use_now[tx_hdr_slot] = 1'b1;
+    if (tx_smf_on) tx_use_now[tx_smf_slot] = 1'b1;
+    for (stage = 0; stage < DEPTH; stage = stage + 1)
+    if (dl_valid[stage] && dl_mode[stage] == MODE_ENC) tx_use_now[dl_slot[stage]] = 1'b1;
+    if (ot_ghs_on) tx_use_now[ot_smf_slot] = 1'b1;
+    if (ot_hash_wait || ot_tag_ok) tx_use_now[ot_tag_slot] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_in_use <= {KD_SLOTS{1'b0}};
+    else slot_in_use <= tx_use_now;
   end
 
   always @(posedge clk) begin

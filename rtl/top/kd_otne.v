@@ -221,6 +221,7 @@ module kd_otne (
   wire                    st_sm_bdi;
   wire                    st_pm_bdi;
   wire                    st_tx_slot_active;
+  wire [    KD_SLOTS-1:0] st_tx_slot_in_use;
   wire                    st_rx_slot_active;
   wire [             1:0] st_rx_state;
   wire [    KD_SLOTS-1:0] st_tx_slot_ready;
@@ -330,6 +331,7 @@ module kd_otne (
       .st_rx_slot_ready   (st_rx_slot_ready),
       .st_tx_key_busy     (aes_tx_busy),
       .st_rx_key_busy     (aes_rx_busy),
+      .st_tx_slot_in_use  (st_tx_slot_in_use),
       .val_tx_ctr0        (val_tx_ctr0),
       .val_tx_ctr1        (val_tx_ctr1),
       .val_rx_floor0      (val_rx_floor0),
@@ -441,6 +443,7 @@ module kd_otne (
       .ghs_hash_valid(ghs_tx_hash_valid),
       .ghs_hash      (ghs_tx_hash),
       .slot_active   (st_tx_slot_active),
+      .slot_in_use   (st_tx_slot_in_use),
       .ctr0          (val_tx_ctr0),
       .ctr1          (val_tx_ctr1),
       .ev_smf        (ev_tx_smf),

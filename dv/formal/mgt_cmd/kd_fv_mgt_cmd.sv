@@ -160,6 +160,7 @@ module kd_fv_mgt_cmd #(
       .st_rx_slot_ready   (2'd0),
       .st_tx_key_busy     (key_status[2]),
       .st_rx_key_busy     (key_status[3]),
+      .st_tx_slot_in_use  (2'd0),
       .val_tx_ctr0        (64'd0),
       .val_tx_ctr1        (64'd0),
       .val_rx_floor0      (64'd0),

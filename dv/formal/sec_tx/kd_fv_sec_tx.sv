@@ -133,6 +133,7 @@ module kd_fv_sec_tx (
       .ghs_hash_valid(ghs_hash_valid),
       .ghs_hash      (128'd0),
       .slot_active   (),
+      .slot_in_use   (),
       .ctr0          (),
       .ctr1          (),
       .ev_smf        (),

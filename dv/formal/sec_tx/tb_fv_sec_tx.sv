@@ -63,6 +63,7 @@ module tb_fv_sec_tx;
       .ghs_hash_valid(1'b0),
       .ghs_hash      (128'd0),
       .slot_active   (),
+      .slot_in_use   (),
       .ctr0          (),
       .ctr1          (),
       .ev_smf        (ev_smf),
