@@ -155,9 +155,9 @@ module kd_mgt_regs (
   // an active slot that is empty (after zeroize or a datapath reset) may be loaded
   wire load_tx_active = !cmd_dir_rx && (cmd_load_slot == dp_status[ST_TX_SLOT_ACTIVE]) &&
       dp_status[ST_TX_SLOT_READY+cmd_load_slot];
-  // The slot switched away from stays in use until the tag of its last SMF has left. Its own bit
-  // is read, not the STATUS field, because TX_SLOT_ACTIVE may turn a pclk cycle before or after
-  // the bits of the two slots in the synchronizer.
+  // The slot switched away from stays in use until the tag of its last SMF has left. Each slot's
+  // bit holds steady across the header that moves TX_SLOT_ACTIVE, so the pair cannot glitch into
+  // an accept there.
   wire tx_active_slot = dp_status[ST_TX_SLOT_ACTIVE];
   wire load_tx_drain = !cmd_dir_rx && (cmd_load_slot != tx_active_slot) &&
       dp_tx_in_use[cmd_load_slot];
