@@ -454,8 +454,8 @@ STATUS
      - ``KEY_STAGED``
      - Bit ``k`` set when ``KEYk`` was written since the staging was last cleared
 
-Bits 19:0, bit 23 and ``LANE_LOCK`` come from the datapath through two-flop synchronizers, so they lag the
-datapath by two or three ``pclk`` cycles. They read zero while ``DP_READY`` is clear.
+Bits 19:0, bit 23 and ``LANE_LOCK`` come from the datapath through two-flop synchronizers, so they lag
+the datapath by two or three ``pclk`` cycles. They read zero while ``DP_READY`` is clear.
 
 ALARM and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
