@@ -50,3 +50,8 @@ test-sec-dly-elab:
 	  > $(SEC_ELAB_LOG)/dly_35_lint.log 2>&1 || ! grep -q kd_sec_dly_depth_out_of_range $(SEC_ELAB_LOG)/dly_35_lint.log; \
 	  then echo "FAIL lint kd_sec_dly LAG=35: not refused by its depth check"; exit 1; fi
 	@echo "elaboration checks refused every wrong depth and latency"
+
+# key table order and transmit slot drain, with the real engines only
+SEC_KEY_TESTS := table_order drain_load
+
+TESTS += $(addprefix test-sec-real-,$(SEC_KEY_TESTS))
