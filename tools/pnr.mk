@@ -13,7 +13,7 @@ UNIT ?=
 
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_EQ_LIBS := $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,SIMPLE_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
-	AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib) $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+	AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib) $(PNR_LIB_DIR)/fakeram7_256x32.lib
 
 comma := ,
 empty :=

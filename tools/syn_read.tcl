@@ -8,7 +8,7 @@ proc kd_read_libraries {} {
                  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
     lappend libs $lib_dir/asap7sc7p5t_$group
   }
-  lappend libs $lib_dir/fakeregfile_128x64.lib
+  lappend libs $lib_dir/fakeram7_256x32.lib
   read_liberty $libs
 
   # the platform's own exclusions: fractional drives, scan and clock-gate cells
