@@ -35,10 +35,10 @@ localparam LRX_CAND_MAX_AGE = 19;
 // signed circular distance between two positions
 localparam LRX_DIST_W = 11;
 
-function [LRX_POS_W-1:0] lrx_pos_inc;
+function automatic [LRX_POS_W-1:0] lrx_pos_inc;
   input [LRX_POS_W-1:0] pos;
   reg [LRX_FRAME_W-1:0] frame;
-  reg [LRX_WORD_W-1:0] word;
+  reg [ LRX_WORD_W-1:0] word;
   begin
     frame = pos[LRX_POS_W-1:LRX_WORD_W];
     word  = pos[LRX_WORD_W-1:0];
@@ -52,10 +52,10 @@ function [LRX_POS_W-1:0] lrx_pos_inc;
   end
 endfunction
 
-function [LRX_POS_W-1:0] lrx_pos_add;
+function automatic [LRX_POS_W-1:0] lrx_pos_add;
   input [LRX_POS_W-1:0] pos_a;
   input [LRX_POS_W-1:0] pos_b;
-  reg [LRX_WORD_W:0] word;
+  reg [ LRX_WORD_W:0] word;
   reg [LRX_FRAME_W:0] frame;
   begin
     word  = {1'b0, pos_a[LRX_WORD_W-1:0]} + {1'b0, pos_b[LRX_WORD_W-1:0]};
@@ -71,10 +71,10 @@ function [LRX_POS_W-1:0] lrx_pos_add;
   end
 endfunction
 
-function [LRX_POS_W-1:0] lrx_pos_sub;
+function automatic [LRX_POS_W-1:0] lrx_pos_sub;
   input [LRX_POS_W-1:0] pos_a;
   input [LRX_POS_W-1:0] pos_b;
-  reg [LRX_WORD_W:0] word;
+  reg [ LRX_WORD_W:0] word;
   reg [LRX_FRAME_W:0] frame;
   begin
     word  = {1'b0, pos_a[LRX_WORD_W-1:0]} - {1'b0, pos_b[LRX_WORD_W-1:0]};
@@ -93,10 +93,10 @@ endfunction
 // Positions more than a frame apart come back as far, because no window
 // we check is wider than a frame. The frame difference is taken on nine
 // bits, where 273 is -239 and 511 is -1.
-function [LRX_DIST_W:0] lrx_pos_dist;
+function automatic [LRX_DIST_W:0] lrx_pos_dist;
   input [LRX_POS_W-1:0] pos_a;
   input [LRX_POS_W-1:0] pos_b;
-  reg [LRX_FRAME_W:0] frame_diff;
+  reg [ LRX_FRAME_W:0] frame_diff;
   reg [LRX_DIST_W-1:0] word_diff;
   begin
     frame_diff = {1'b0, pos_a[LRX_POS_W-1:LRX_WORD_W]} - {1'b0, pos_b[LRX_POS_W-1:LRX_WORD_W]};
@@ -114,7 +114,7 @@ function [LRX_DIST_W:0] lrx_pos_dist;
 endfunction
 
 // frame number modulo 20, the rotation of the frame
-function [KD_LANE_ID_W-1:0] lrx_mod20;
+function automatic [KD_LANE_ID_W-1:0] lrx_mod20;
   input [LRX_FRAME_W-1:0] frame;
   reg [LRX_FRAME_W-1:0] rest;
   integer step;
