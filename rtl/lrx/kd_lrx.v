@@ -112,6 +112,7 @@ module kd_lrx (
   wire                          aligned;
   wire [         LRX_POS_W-1:0] read_offset;
   wire [  PRBS_ERR_W*LANES-1:0] prbs_bits;
+  wire [             LANES-1:0] overflow_s3;
   wire [             LANES-1:0] prbs_valid;
 
   genvar lane;
@@ -189,6 +190,7 @@ module kd_lrx (
       .lane_miss_event (lane_miss_event),
       .lane_lock_old   (lane_lock_old),
       .lane_last_fas   (lane_last_fas),
+      .lane_overflow   (overflow_s3),
       .cand_bitoff     (cand_bitoff),
       .cand_llm        (cand_llm),
       .cand_wpos       (cand_wpos),
@@ -224,15 +226,25 @@ module kd_lrx (
   reg [LRX_POS_W-1:0] rpos_s2;
   reg [ADDR_W-1:0] raddr_s2;
 
+  // A lost write can be read back in the very next cycle, before the loss of
+  // alignment reaches the read side, so the overflow also clears the
+  // alignment of the word in flight and of the next one.
+  wire overflow_any = (overflow_s3 != {LANES{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2   <= 1'b0;
       aligned_s2 <= 1'b0;
     end else begin
       valid_s2   <= valid_s1;
-      aligned_s2 <= aligned;
+      aligned_s2 <= aligned && !overflow_any;
     end
   end
+
+  // Reads stop while the group is not aligned. This gives every bank of the
+  // buffers free cycles, so writes held back by a read drain even on a line
+  // valid on every cycle.
+  wire read_s2 = valid_s2 && aligned_s2;
 
   always @(posedge clk) begin
     rpos_s2  <= lrx_pos_add(wpos_s1, read_offset);
@@ -283,12 +295,13 @@ module kd_lrx (
       .lane_feed_s1    (feed_s1),
       .inj_ecc_single  (inj_single_send),
       .inj_ecc_double  (inj_double_send),
-      .valid_s2        (valid_s2),
+      .read_s2         (read_s2),
       .raddr_s2        (raddr_s2),
       .data_s4         (lanes_s4),
       .feed_s4         (feed_s4),
       .err_single_s4   (err_single_s4),
-      .err_double_s4   (err_double_s4)
+      .err_double_s4   (err_double_s4),
+      .overflow_s3     (overflow_s3)
   );
 
   // increment slot, the logical lane less the frame rotation
@@ -314,7 +327,7 @@ module kd_lrx (
       ev_ecc_uncorr <= 1'b0;
     end else begin
       valid_s3      <= valid_s2;
-      aligned_s3    <= aligned_s2;
+      aligned_s3    <= aligned_s2 && !overflow_any;
       valid_s4      <= valid_s3;
       aligned_s4    <= aligned_s3;
       ev_ecc_corr   <= valid_s4 && aligned_s4 && (err_single_s4 != {LANES{1'b0}});

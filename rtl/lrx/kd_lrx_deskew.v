@@ -11,12 +11,13 @@ module kd_lrx_deskew (
     lane_feed_s1,
     inj_ecc_single,
     inj_ecc_double,
-    valid_s2,
+    read_s2,
     raddr_s2,
     data_s4,
     feed_s4,
     err_single_s4,
-    err_double_s4
+    err_double_s4,
+    overflow_s3
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -39,12 +40,13 @@ module kd_lrx_deskew (
   input wire [LANES-1:0] lane_feed_s1;
   input wire inj_ecc_single;
   input wire inj_ecc_double;
-  input wire valid_s2;
+  input wire read_s2;
   input wire [ADDR_W-1:0] raddr_s2;
   output reg [KD_LANE_W*LANES-1:0] data_s4;
   output reg [LANES-1:0] feed_s4;
   output reg [LANES-1:0] err_single_s4;
   output reg [LANES-1:0] err_double_s4;
+  output wire [LANES-1:0] overflow_s3;
 
   // error insertion into lane 0
   reg inj_single_pending;
@@ -101,10 +103,6 @@ module kd_lrx_deskew (
         end
       end
 
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire ram_overflow;
-      /* verilator lint_on UNUSEDSIGNAL */
-
       kd_ram_1r1w #(
           .DEPTH (KD_DESKEW_DEPTH),
           .WIDTH (CODE_W),
@@ -115,10 +113,10 @@ module kd_lrx_deskew (
           .wr_en   (write_s2),
           .wr_addr (waddr_s2),
           .wr_data (wdata_s2),
-          .rd_en   (valid_s2),
+          .rd_en   (read_s2),
           .rd_addr (raddr_s2),
           .rd_data (rdata_s3),
-          .overflow(ram_overflow)
+          .overflow(overflow_s3[lane])
       );
 
       // read and correct

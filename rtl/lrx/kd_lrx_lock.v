@@ -4,7 +4,9 @@
 // locks and the skew window, and commits it. When all lanes are firm it
 // finds the most delayed one and sets the common read offset behind it.
 // Two lane FAS misses with no hit between them are taken as a cut, which
-// turns every lock older than the cut provisional.
+// turns every lock older than the cut provisional. A second slip on one
+// lane with no idle line cycle since its first, or a lost write in a deskew
+// buffer, realigns the group and counts as a skew error.
 module kd_lrx_lock (
     clk,
     rst_n,
@@ -20,6 +22,7 @@ module kd_lrx_lock (
     lane_miss_event,
     lane_lock_old,
     lane_last_fas,
+    lane_overflow,
     cand_bitoff,
     cand_llm,
     cand_wpos,
@@ -66,6 +69,7 @@ module kd_lrx_lock (
   input wire [LANES-1:0] lane_miss_event;
   input wire [LANES-1:0] lane_lock_old;
   input wire [LRX_FRAME_W*LANES-1:0] lane_last_fas;
+  input wire [LANES-1:0] lane_overflow;
   input wire [LRX_OFFSET_W*LANES-1:0] cand_bitoff;
   input wire [KD_LLM_W*LANES-1:0] cand_llm;
   input wire [LRX_POS_W*LANES-1:0] cand_wpos;
@@ -131,6 +135,7 @@ module kd_lrx_lock (
   reg                       arb_buffer_ok;
   reg  [     LRX_POS_W-1:0] align_min;
   reg  [KD_DESKEW_ADDR_W:0] settle_count;
+  reg  [         LANES-1:0] slip_mark;
 
   // lane fields
   wire [         LANES-1:0] lane_firm;
@@ -153,6 +158,7 @@ module kd_lrx_lock (
   wire [LRX_OFFSET_W*32-1:0] cand_bitoff_pad = {{(LRX_OFFSET_W * PAD) {1'b0}}, cand_bitoff};
   wire [KD_LLM_W*32-1:0] cand_llm_pad = {{(KD_LLM_W * PAD) {1'b0}}, cand_llm};
   wire [LRX_FRAME_W*32-1:0] last_fas_pad = {{(LRX_FRAME_W * PAD) {1'b0}}, lane_last_fas};
+  wire [31:0] slip_mark_pad = {{PAD{1'b0}}, slip_mark};
 
   wire [1:0] ptr_state = state_pad[2*arb_ptr+:2];
   wire [LRX_POS_W-1:0] ptr_offset = offset_pad[LRX_POS_W*arb_ptr+:LRX_POS_W];
@@ -192,15 +198,22 @@ module kd_lrx_lock (
   wire [LANES-1:0] others = ~({{(LANES - 1) {1'b0}}, 1'b1} << arb_lane);
   wire [LANES-1:0] conflict = arb_claim_bad | arb_window_bad;
   wire accept = !arb_stale && !arb_abort && !cut_now && ((conflict & ~arb_older) == {LANES{1'b0}});
+  wire second_slip = arb_relock && slip_mark_pad[arb_lane];
   wire keep_alignment = arb_buffer_ok && (conflict == {LANES{1'b0}}) &&
-      (!arb_relock || (arb_id == arb_prev_id));
+      (!arb_relock || (arb_id == arb_prev_id)) && !second_slip;
   wire realign = (arb_state == ST_COMMIT) && accept && aligned && !keep_alignment;
+
+  // A write held back by a read drains in the next free cycle of its bank.
+  // After a slip that can take until an idle line cycle, and a second slip
+  // before then could lose a write, so it realigns the group instead.
+  wire slip_realign = (arb_state == ST_COMMIT) && accept && aligned && second_slip;
+  wire overflow_now = (lane_overflow != {LANES{1'b0}});
   wire cand_same = (cand_wpos_pad[LRX_POS_W*arb_lane+:LRX_POS_W] == arb_cand_wpos) &&
       (cand_bitoff_pad[LRX_OFFSET_W*arb_lane+:LRX_OFFSET_W] == arb_bitoff);
 
   // The loss goes out registered, so it reaches the lanes in the same cycle as
   // the commit that caused it, and the commit wins there.
-  wire loss_now = realign || (aligned && (lane_hunt_event != {LANES{1'b0}}));
+  wire loss_now = realign || (aligned && ((lane_hunt_event != {LANES{1'b0}}) || overflow_now));
 
   function [LRX_FRAME_W-1:0] frame_age;
     input [LRX_FRAME_W-1:0] now;
@@ -215,6 +228,22 @@ module kd_lrx_lock (
 
   always @(posedge clk) begin
     scan_offset <= ptr_offset;
+  end
+
+  // Slips since the last idle line cycle or loss of alignment. The mark is
+  // set the cycle after the commit and the new write address reaches the
+  // buffer one cycle later, so an idle cycle that clears it always comes
+  // after the last write at the old address.
+  wire [LANES-1:0] slip_set = commit & {LANES{commit_relock}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_mark <= {LANES{1'b0}};
+    end else if (!valid_s1 || !aligned) begin
+      slip_mark <= slip_set;
+    end else begin
+      slip_mark <= slip_mark | slip_set;
+    end
   end
 
   always @(posedge clk) begin
@@ -423,6 +452,11 @@ module kd_lrx_lock (
 
         default: arb_state <= ST_SCAN;
       endcase
+
+      if ((slip_realign || overflow_now) && !skew_excursion) begin
+        ev_skew_err    <= 1'b1;
+        skew_excursion <= 1'b1;
+      end
     end
   end
 

@@ -23,11 +23,14 @@ module kd_lrx_sva (
     lane_miss,
     commit,
     commit_relock,
-    ev_skew_err
+    ev_skew_err,
+    lane_overflow
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "kd_frame.vh"
   `include "kd_lrx.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input logic clk;
   input logic rst_n;
@@ -49,6 +52,7 @@ module kd_lrx_sva (
   input logic [KD_LANES-1:0] commit;
   input logic commit_relock;
   input logic ev_skew_err;
+  input logic [KD_LANES-1:0] lane_overflow;
 
   localparam DELAY = 6;
 
@@ -94,6 +98,12 @@ module kd_lrx_sva (
 
   a_skew_once :
   assert property (@(posedge clk) disable iff (!rst_n) ev_skew_err |-> !skew_seen);
+
+  // The second-slip rule and the stopped reads while not aligned keep every
+  // deskew write buffer from overflowing, so the overflow response is only a
+  // backstop.
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_overflow == '0);
 
   // Cuts as the specification defines them, from the lanes' own FAS hits
   // and misses, the lanes whose lock is older than the last cut, and
@@ -219,5 +229,6 @@ bind kd_lrx kd_lrx_sva u_kd_lrx_sva (
     .commit       (commit),
     .commit_relock(commit_relock),
     .lane_miss    (lane_miss_event),
-    .ev_skew_err  (ev_skew_err)
+    .ev_skew_err  (ev_skew_err),
+    .lane_overflow(overflow_s3)
 );

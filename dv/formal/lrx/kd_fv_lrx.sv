@@ -130,7 +130,7 @@ module kd_fv_lrx #(
 
   wire read_fed = (PART == WHOLE) || (&u_dut.feed_s4);
   wire steady_now = rst_n && started_q && u_dut.aligned && (&lane_lock) && (&lane_ok) &&
-      (&u_dut.feed_s1) && read_fed && in_range(
+      (&u_dut.feed_s1) && read_fed && (u_dut.overflow_s3 == {LANES{1'b0}}) && in_range(
       read_offset
   );
 
@@ -381,7 +381,7 @@ module kd_fv_lrx #(
         end
       end
 
-      wire                 read_now = steady && u_dut.valid_s2 && u_dut.rpos_s2 == pos_q;
+      wire                 read_now = steady && u_dut.read_s2 && u_dut.rpos_s2 == pos_q;
       reg                  written_q;
       reg                  read_q;
       reg  [KD_LANE_W-1:0] word_q;

@@ -11,12 +11,13 @@ module kd_lrx_deskew (
     lane_feed_s1,
     inj_ecc_single,
     inj_ecc_double,
-    valid_s2,
+    read_s2,
     raddr_s2,
     data_s4,
     feed_s4,
     err_single_s4,
-    err_double_s4
+    err_double_s4,
+    overflow_s3
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -36,11 +37,12 @@ module kd_lrx_deskew (
   input wire [LANES-1:0] lane_feed_s1;
   input wire inj_ecc_single;
   input wire inj_ecc_double;
-  input wire valid_s2;
+  input wire read_s2;
   input wire [ADDR_W-1:0] raddr_s2;
   output wire [KD_LANE_W*LANES-1:0] data_s4;
   output wire [LANES-1:0] feed_s4;
   output wire [LANES-1:0] err_single_s4;
   output wire [LANES-1:0] err_double_s4;
+  output wire [LANES-1:0] overflow_s3;
 
 endmodule

@@ -15,6 +15,7 @@ module kd_lrx_lock (
     lane_miss_event,
     lane_lock_old,
     lane_last_fas,
+    lane_overflow,
     cand_bitoff,
     cand_llm,
     cand_wpos,
@@ -61,6 +62,7 @@ module kd_lrx_lock (
   input wire [LANES-1:0] lane_miss_event;
   input wire [LANES-1:0] lane_lock_old;
   input wire [LRX_FRAME_W*LANES-1:0] lane_last_fas;
+  input wire [LANES-1:0] lane_overflow;
   input wire [LRX_OFFSET_W*LANES-1:0] cand_bitoff;
   input wire [KD_LLM_W*LANES-1:0] cand_llm;
   input wire [LRX_POS_W*LANES-1:0] cand_wpos;

@@ -74,12 +74,13 @@ module kd_fv_lrx_deskew #(
       .lane_feed_s1    (lane_feed_s1),
       .inj_ecc_single  (1'b0),
       .inj_ecc_double  (1'b0),
-      .valid_s2        (valid_s2),
+      .read_s2         (valid_s2),
       .raddr_s2        (raddr_s2),
       .data_s4         (data_s4),
       .feed_s4         (feed_s4),
       .err_single_s4   (err_single_s4),
-      .err_double_s4   (err_double_s4)
+      .err_double_s4   (err_double_s4),
+      .overflow_s3     ()
   );
 
   // the followed lane, and the buffer address left undriven for the proof script to make a free
