@@ -420,6 +420,9 @@ module kd_fdec (
 
   wire [RAM_W-1:0] rd_code;
 
+  // Once full the buffer reads on every step, always 204 words behind the
+  // write, so at most one write per bank waits for a free cycle and the write
+  // buffer never overflows. The flag goes only to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire ram_overflow;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -19,7 +19,8 @@ module kd_fdec_sva (
     fill,
     out_valid,
     ev_corr_sym,
-    ev_uncorr_cw
+    ev_uncorr_cw,
+    ram_overflow
 );
 
   `include "kd_frame.vh"
@@ -40,6 +41,7 @@ module kd_fdec_sva (
   input logic out_valid;
   input logic [7:0] ev_corr_sym;
   input logic [3:0] ev_uncorr_cw;
+  input logic ram_overflow;
 
   // a new row never lands on the solvers or the check of the previous one
   a_row_after_solvers :
@@ -82,6 +84,10 @@ module kd_fdec_sva (
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
 
+  // the fixed write-to-read distance leaves the RAM's write buffer room
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_overflow);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
@@ -101,5 +107,6 @@ bind kd_fdec kd_fdec_sva u_kd_fdec_sva (
     .fill        (fdec_fill),
     .out_valid   (out_valid),
     .ev_corr_sym (ev_corr_sym),
-    .ev_uncorr_cw(ev_uncorr_cw)
+    .ev_uncorr_cw(ev_uncorr_cw),
+    .ram_overflow(ram_overflow)
 );
