@@ -169,6 +169,9 @@ module tb_lrx;
   int slip_lane;
   bit slip_open;
   int slip_bad_bytes;
+  int align_drops;
+  longint idle_cycles;
+  bit align_last;
   bit lane_cut[LANES];
 
   // FAS misses that meet the lock unit while it holds a new alignment back
@@ -225,6 +228,9 @@ module tb_lrx;
     if (rst_n) begin
       if (ev_skew_err) skew_errors++;
       if (ev_lane_slip) slips++;
+      if (!in_valid) idle_cycles++;
+      if (align_last && !lane_align) align_drops++;
+      align_last <= lane_align;
       if (ev_ecc_corr) ecc_corr++;
       if (ev_ecc_uncorr) ecc_uncorr++;
       for (int lane = 0; lane < LANES; lane++) prbs_errors[lane] += ev_prbs_err[5*lane+:5];
@@ -453,6 +459,9 @@ module tb_lrx;
     slip_lane = -1;
     slip_open = 1'b0;
     slip_bad_bytes = 0;
+    align_drops = 0;
+    idle_cycles = 0;
+    align_last = 1'b0;
     in_valid = 1'b0;
     in_data = '0;
     inj_single = 1'b0;
@@ -471,7 +480,8 @@ module tb_lrx;
       "settlemiss": random_channel(SKEW_MAX - 3, 1'b0, 1'b0);
       "beyond": random_channel(SKEW_MAX + 1, 1'b1, 1'b0);
       "excursion": random_channel(SKEW_MAX + 1, 1'b1, 1'b0);
-      "slipback", "slipfwd": random_channel($urandom_range(110, 10), 1'b1, 1'b1);
+      "slipback", "slipfwd", "slips", "slipsidle":
+      random_channel($urandom_range(110, 10), 1'b1, 1'b1);
       "cutjoin": random_channel(0, 1'b0, 1'b1);
       "jump": random_channel($urandom_range(100, 0), 1'b0, 1'b1);
       "zero": random_channel(0, 1'b0, 1'b0);
@@ -573,6 +583,92 @@ module tb_lrx;
         fail($sformatf("only %0d aligned words checked", checked_words));
       if (!lane_align) fail("alignment lost");
       if (skew_errors != 0) fail($sformatf("%0d skew errors", skew_errors));
+    end else if (mode == "slips" || mode == "slipsidle") begin
+      int lane;
+      int slip_total;
+      int expected_drops;
+      bit marked;
+      if (!$value$plusargs("SLIPS=%d", slip_total)) slip_total = 4;
+      wait_aligned(23, ok);
+      if (!ok) fail("no alignment within 23 frames");
+      run_words(LANE_WORDS);
+
+      // The most delayed lane slips back one word and forward again in turn, each slip taken at
+      // the lane's next FAS. Our own model of the rule says which slips realign the group: a slip
+      // while an earlier one is still marked, with no idle cycle in between, does, and a
+      // realignment clears the mark.
+      for (int other = 1; other < LANES; other++)
+      if (lane_skew[other] > lane_skew[lane]) lane = other;
+      slip_lane = lane;
+      marked = 1'b0;
+      expected_drops = 0;
+      for (int slip = 1; slip <= slip_total; slip++) begin
+        longint slip_count;
+        longint due;
+        longint idles_start;
+        longint idles_clear;
+        longint idles_all;
+        int drops_before;
+        int skew_before;
+        int slips_before;
+        bit realign;
+
+        // one idle cycle well clear of both relocks
+        idles_start = idle_cycles;
+        if (mode == "slipsidle" && slip > 1) begin
+          run_words(LANE_WORDS);
+          idle();
+        end
+        drops_before = align_drops;
+        skew_before = skew_errors;
+        slips_before = slips;
+        slip_count = in_count;
+        slip_bad_bytes = 0;
+        slip_open = 1'b1;
+        lane_skew[lane] += (slip % 2 == 1) ? 1 : -1;
+        due = lane_fas_due(lane, in_count);
+        while (in_count < due - 200) run_words(1);
+        idles_clear = idle_cycles - idles_start;
+        while (in_count < due + READ_DELAY + 200) run_words(1);
+        slip_open = 1'b0;
+        while (in_count < due + 1500) run_words(1);
+        idles_all = idle_cycles - idles_start;
+        if (marked && idles_clear == 0 && idles_all != 0)
+          fail($sformatf("slip %0d: idle cycles close to a relock make the rule ambiguous", slip));
+
+        realign = marked && idles_clear == 0;
+        marked  = !realign;
+        if (realign) expected_drops++;
+        $display("slip %0d %s on lane %0d, FAS at %0d, %0d idle cycles before it, realign %0b",
+                 slip, (slip % 2 == 1) ? "back" : "forward", lane, due, idles_clear, realign);
+        if (slips - slips_before != 1)
+          fail($sformatf("slip %0d: %0d slip events", slip, slips - slips_before));
+        if (align_drops - drops_before != (realign ? 1 : 0))
+          fail($sformatf("slip %0d: alignment dropped %0d times", slip, align_drops - drops_before
+               ));
+        if (skew_errors - skew_before != (realign ? 1 : 0))
+          fail($sformatf("slip %0d: %0d skew errors", slip, skew_errors - skew_before));
+        if (!lane_align)
+          fail($sformatf("slip %0d: not aligned again 1500 words after the FAS", slip));
+        if (slip_bad_bytes > 2 * (due + READ_DELAY + 200 - slip_count))
+          fail($sformatf("slip %0d: %0d wrong bytes on lane %0d", slip, slip_bad_bytes, lane));
+      end
+      check_on = 1'b1;
+      run_words(check_frames * LANE_WORDS);
+      idle();
+      repeat (60) @(posedge clk);
+      if (checked_words < (check_frames - 1) * LANE_WORDS)
+        fail($sformatf("only %0d aligned words checked", checked_words));
+      if (!lane_align) fail("alignment lost");
+      if (slips != slip_total) fail($sformatf("%0d slip events for %0d slips", slips, slip_total));
+      if (skew_errors != expected_drops || align_drops != expected_drops)
+        fail($sformatf(
+             "%0d skew errors and %0d realignments, %0d expected",
+             skew_errors,
+             align_drops,
+             expected_drops
+             ));
+      $display("%0d slips, %0d realignments", slips, align_drops);
     end else if (mode == "excursion") begin
       int late;
       late = 0;
