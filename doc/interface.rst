@@ -212,9 +212,10 @@ words are held back, because holding back one lane word holds back the whole wor
      - Response
    * - One lane word inserted into or removed from one lane, group skew still at most 120
      - The lane relocks at its next FAS, at most 8160 lane words after the slip, and lane alignment
-       stays declared. Only that lane's words are wrong, from the slip up to its relock, so the frames
-       in between carry wrong bytes on that lane and a slip just ahead of the lane's FAS costs least. A removed word also leaves one stale word of that lane
-       just after the relock. Every other lane's words pass unchanged, and the lane slip event pulses
+       stays declared unless the second-slip rule below applies. Only that lane's words are wrong,
+       from the slip up to its relock, so the frames in between carry wrong bytes on that lane and a
+       slip just ahead of the lane's FAS costs least. A removed word also leaves one stale word of
+       that lane just after the relock. Every other lane's words pass unchanged, and the lane slip event pulses
        once
    * - A lane relocks more than one word away
      - Absorbed as a slip while the lane stays inside the window of the other firm lanes and is at most
@@ -235,6 +236,39 @@ words are held back, because holding back one lane word holds back the whole wor
      - The skew error event is raised on the first lock taken or refused against a firm lane more than
        120 lane words away, and not again until lane alignment is next declared, so every excursion
        beyond the limit counts once
+   * - A second slip on one lane with no idle line cycle since that lane's previous slip
+     - The lane relocks at its new position, lane alignment ends and the group realigns. The lane slip
+       event pulses, and the skew error event pulses under the rule for skew beyond 120. A
+       realignment also clears the lane's previous slip, so on a line valid on every cycle the
+       second, fourth and every later even slip of a lane realign the group. At the OTU4 rate the
+       line is idle on about 18 percent of the cycles, so there every slip is absorbed as in the
+       first row
+   * - A write lost in a deskew buffer
+     - Lane alignment ends at once, every word read after the lost write leaves with alignment
+       off, and the group realigns. The skew error event pulses under the rule for skew beyond 120. The
+       second-slip rule keeps a write from being lost, and the lane receiver's checker asserts that
+       none is
+
+The deskew buffers are built from one-port memories and are read only while lane alignment is
+declared. A write that meets a read of its bank waits for the bank's next free cycle. After a slip on
+a line valid on every cycle a waiting write can stay there until the next idle cycle, and a second
+slip before then could lose it, which is why that slip realigns the group. The second-slip rule is
+exact to the cycle:
+
+.. list-table:: Second-slip rule
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Term
+     - Meaning
+   * - Slip
+     - A lane relock accepted while lane alignment is declared, the cycle in which the lane slip event
+       pulses
+   * - Idle line cycle
+     - A cycle with ``line_rx_valid`` low at the lane receiver's input, no earlier than the cycle of
+       the lane's previous slip and at least three cycles before the new one
+   * - Cleared
+     - A loss of lane alignment between the two slips counts as an idle line cycle
 
 Frame and multiframe alignment
 ------------------------------
