@@ -480,7 +480,7 @@ module tb_lrx;
       "settlemiss": random_channel(SKEW_MAX - 3, 1'b0, 1'b0);
       "beyond": random_channel(SKEW_MAX + 1, 1'b1, 1'b0);
       "excursion": random_channel(SKEW_MAX + 1, 1'b1, 1'b0);
-      "slipback", "slipfwd", "slips", "slipsidle":
+      "slipback", "slipfwd", "slips", "slipsidle", "overflow":
       random_channel($urandom_range(110, 10), 1'b1, 1'b1);
       "cutjoin": random_channel(0, 1'b0, 1'b1);
       "jump": random_channel($urandom_range(100, 0), 1'b0, 1'b1);
@@ -488,6 +488,17 @@ module tb_lrx;
       default: random_channel($urandom_range(SKEW_MAX, 0), 1'b0, 1'b1);
     endcase
     if (mode == "prbs") prbs_mode = 1'b1;
+
+    // the most delayed lane on physical lane 0, whose RAM the overflow run reaches by name
+    if (mode == "overflow") begin
+      int late;
+      int top;
+      late = 0;
+      for (int lane = 1; lane < LANES; lane++) if (lane_skew[lane] > lane_skew[late]) late = lane;
+      top = lane_skew[late];
+      lane_skew[late] = lane_skew[0];
+      lane_skew[0] = top;
+    end
     $display("mode %s seed %0d valid %0d percent start %0d", mode, seed, valid_percent, start_pos);
     report_channel();
 
@@ -669,6 +680,61 @@ module tb_lrx;
              expected_drops
              ));
       $display("%0d slips, %0d realignments", slips, align_drops);
+    end else if (mode == "overflow") begin
+      int drops_before;
+      bit dropped;
+
+      // A write of lane 0 is dropped and its RAM flags the overflow in the next cycle, as the
+      // wrapper does when a write buffer is full. Lane 0 is the most delayed lane, so the lost word
+      // is read two words later. We drop the last lane word of a group of 8, the only one whose
+      // group is read before the alignment loss reaches the read side. It must never leave aligned,
+      // and the group must realign with one skew error. The lane checker's own overflow assertion
+      // is switched off for this run.
+      wait_aligned(23, ok);
+      if (!ok) fail("no alignment within 23 frames");
+      run_words(2 * LANE_WORDS);
+      $assertoff(0, dut.u_kd_lrx_sva.a_no_overflow);
+      drops_before = align_drops;
+      // the bit aligner gives a lane word one word after it arrives, so this drops lane word 7
+      while ((start_pos + in_count - lane_skew[0]) % 8 != 0) begin
+        @(posedge clk);
+        drive(1'b1);
+      end
+      repeat (3) begin
+        @(posedge clk);
+        drive(1'b1);
+      end
+      @(negedge clk);
+      if (!dut.u_deskew.g_lane[0].write_s2) fail("lane 0 does not write");
+      force dut.u_deskew.g_lane[0].u_ram.wr_en = 1'b0;
+      @(posedge clk);
+      drive(1'b1);
+      @(negedge clk);
+      release dut.u_deskew.g_lane[0].u_ram.wr_en;
+      force dut.u_deskew.g_lane[0].u_ram.overflow = 1'b1;
+      @(posedge clk);
+      drive(1'b1);
+      @(negedge clk);
+      release dut.u_deskew.g_lane[0].u_ram.overflow;
+      $display("write of lane 0 dropped at input word %0d", in_count);
+      dropped = 1'b0;
+      for (int word = 0; word < 4; word++) begin
+        run_words(1);
+        if (!lane_align) dropped = 1'b1;
+      end
+      if (!dropped) fail("alignment kept after an overflow");
+      wait_aligned(23, ok);
+      if (!ok) fail("no realignment within 23 frames of the overflow");
+      if (align_drops - drops_before != 1)
+        fail($sformatf("alignment dropped %0d times", align_drops - drops_before));
+      if (skew_errors != 1) fail($sformatf("%0d skew errors after one overflow", skew_errors));
+      run_words(check_frames * LANE_WORDS);
+      idle();
+      repeat (60) @(posedge clk);
+      if (checked_words < (check_frames - 1) * LANE_WORDS)
+        fail($sformatf("only %0d aligned words checked", checked_words));
+      if (!lane_align) fail("alignment lost");
+      $display("overflow: realigned, %0d skew error", skew_errors);
     end else if (mode == "excursion") begin
       int late;
       late = 0;

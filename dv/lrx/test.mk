@@ -4,7 +4,8 @@ LRX_RUNS := random.1.82 random.2.82 random.3.100 limit.4.82 limit.5.100 beyond.6
 	zero.8.82 cut.9.82 cut.10.100 slip.11.82 fas4.12.82 fas5.13.82 ecc.14.82 prbs.15.82 reset.16.82 cutsame.17.82 \
 	random.18.82.210 cutsame.19.100.200 cutkeep.20.82 prov.21.82 prov.22.100 cutjoin.23.82 cutjoin.24.100 \
 	slipback.25.82 slipback.26.100 slipfwd.27.82 slipfwd.28.100 excursion.29.82 jump.30.82 jump.31.100 \
-	eccwait.32.82 wrap.33.100 settlemiss.34.100 settlemiss.35.100 slips.36.100 slips.37.82 slipsidle.38.100
+	eccwait.32.82 wrap.33.100 settlemiss.34.100 settlemiss.35.100 slips.36.100 slips.37.82 slipsidle.38.100 \
+	overflow.39.100 overflow.40.82
 
 lrx_arg = $(word $(1),$(subst ., ,$(2)))
 
@@ -23,7 +24,8 @@ test-lrx-pos:
 	$(call kd_sim,dv/lrx/tb_lrx_pos.f,tb_lrx_pos,1,,$(LRX_LOG)/pos.log)
 
 # the runs that load the deskew buffers hardest, again on the macro form of the RAM wrapper
-LRX_MACRO_RUNS := limit.4.82 limit.5.100 slips.36.100 slips.37.82 slipsidle.38.100
+LRX_MACRO_RUNS := limit.4.82 limit.5.100 slips.36.100 slips.37.82 slipsidle.38.100 \
+	overflow.39.100 overflow.40.82
 
 TESTS += test-lrx-macro
 
