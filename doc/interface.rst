@@ -265,8 +265,8 @@ exact to the cycle:
      - A lane relock accepted while lane alignment is declared, the cycle in which the lane slip event
        pulses
    * - Idle line cycle
-     - A cycle with ``line_rx_valid`` low at the lane receiver's input, no earlier than the cycle of
-       the lane's previous slip and at least three cycles before the new one
+     - A cycle with no line word (``line_rx_valid`` low) as seen at the lane receiver's input, no
+       earlier than the cycle of the lane's previous slip and at least three cycles before the new one
    * - Cleared
      - A loss of lane alignment between the two slips counts as an idle line cycle
 
