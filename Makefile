@@ -32,7 +32,9 @@ lint:
 	  if [ $$rc -ne 0 ] || [ -n "$$msg" ]; then echo "FAIL format: $$f: $${msg:-exit $$rc}"; bad=1; fi; \
 	done; exit $$bad
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/kd_otne.f --top-module $(TOP)
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/kd_otne.f -F rtl/kd_otne_sva.f --top-module $(TOP)
 	slang --quiet -F rtl/kd_otne.f --top $(TOP)
+	slang --quiet -F rtl/kd_otne.f -F rtl/kd_otne_sva.f --top $(TOP)
 
 elab:
 	cd rtl && $(call SYN_LINT,$(TOP),kd_otne.f)

@@ -1,1 +1,37 @@
 `verilator_config
+
+// The rules below fire only when the bound checkers are read with the design.
+
+// The security delay checker compares each word with the one 16 or 17 cycles before, across the
+// buffer, which is what the check is about.
+lint_off -rule TICKCOUNT -file "*/kd_sec_dly_sva.sv"
+
+// The management checker's disable iff reads the synchronized APB reset as a plain signal.
+lint_off -rule SYNCASYNCNET -file "*/kd_rst_sync.v" -match "*u_rst_sync_mg.sync_q*"
+
+// The order check keeps its counter and block index in variables local to the loop body, written
+// before they are read.
+lint_off -rule LATCH -file "*/kd_sec_tx_sva.sv" -lines 54
+
+// The word index is taken modulo 102 in 32-bit arithmetic.
+lint_off -rule WIDTHEXPAND -file "*/kd_sec_tx_sva.sv" -lines 94
+
+// The transmit checker reads only the word index and break bits of the output sideband.
+lint_off -rule UNUSEDSIGNAL -file "*/kd_sec_tx_sva.sv" -lines 40
+
+// kd_sec_rx_sva.sv holds the checker of the receive association unit, kd_sec_rx_assoc_sva.
+lint_off -rule DECLFILENAME -file "*/kd_sec_rx_sva.sv"
+
+// The key stream checker's scoreboards are associative arrays updated in place in one clocked
+// block.
+lint_off -rule BLKSEQ -file "*/kd_aes_norepeat_sva.sv" -lines 44-46
+
+// The GHASH checker includes the whole AES parameter file and uses a few of its constants. The
+// match is needed because the includes wrapped in lint_off elsewhere override a file-only waiver.
+lint_off -rule UNUSEDPARAM -file "*/kd_aes.vh" -match "Parameter is not used: 'KD_*"
+
+// The flop form of the RAM wrapper has no banks, so its checker leaves the bank fill unread.
+lint_off -rule UNUSEDSIGNAL -file "*/kd_ram_1r1w_sva.sv" -lines 19
+
+// The RAM checker compares addresses and bank bits with 32-bit loop indices and depths.
+lint_off -rule WIDTHEXPAND -file "*/kd_ram_1r1w_sva.sv" -lines 63-72
