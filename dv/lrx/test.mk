@@ -23,9 +23,9 @@ TESTS += test-lrx-pos
 test-lrx-pos:
 	$(call kd_sim,dv/lrx/tb_lrx_pos.f,tb_lrx_pos,1,,$(LRX_LOG)/pos.log)
 
-# the runs that load the deskew buffers hardest, again on the macro form of the RAM wrapper
-LRX_MACRO_RUNS := limit.4.82 limit.5.100 slips.36.100 slips.37.82 slipsidle.38.100 \
-	overflow.39.100 overflow.40.82
+# The runs that load the deskew buffers hardest, again on the macro form of the RAM wrapper. The
+# overflow runs stay out, because they force a flag that the wrapper's own checker rejects.
+LRX_MACRO_RUNS := limit.4.82 limit.5.100 slips.36.100 slips.37.82 slipsidle.38.100
 
 TESTS += test-lrx-macro
 
