@@ -56,6 +56,10 @@ proc kd_read_design {root top resets} {
   read_rtl {*}$options $files
   set_reset_inputs $resets
 
+  # The RAM wrapper keeps arrays of up to 32 words in flops, and the security
+  # delay line (16 x 438) is over the default limit of 4096 bits.
+  set_memory_limit 16384
+
   # registers keep the polarity of the source, for the equivalence check
   set_design_rules -same_polarity
   return [list $options $files]
