@@ -136,7 +136,7 @@ module kd_ghs_sva #(
       for (int slot = 0; slot < KD_SLOTS; slot++) begin
         if (zeroize) begin
           table_waiting[slot] <= 1'b0;
-        end else if (hkey_valid && hkey_slot == slot) begin
+        end else if (hkey_valid && hkey_slot == 1'(slot)) begin
           table_waiting[slot] <= 1'b1;
           table_wait[slot] <= '0;
         end else if (table_waiting[slot]) begin
