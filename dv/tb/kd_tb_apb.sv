@@ -83,6 +83,7 @@ module kd_tb_apb #(
   localparam int ST_CMD_BUSY = 20;
   localparam int ST_CFG_BUSY = 21;
   localparam int ST_DP_READY = 22;
+  localparam int ST_TX_SLOT_DRAIN = 23;
 
   // counters in bank order
   localparam int COUNTERS = 26;

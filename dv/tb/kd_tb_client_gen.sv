@@ -22,6 +22,10 @@ module kd_tb_client_gen #(
   // the frame in progress ends early at this word, so the next sof lands off the grid
   int cut_at_word = -1;
 
+  // stop before the next frame start (also one moved by cut_at_word) until released
+  bit hold_next_frame = 0;
+  bit holding = 0;
+
   task automatic start(input byte unsigned first_mfas);
     source.mfas = first_mfas;
     running = 1;
@@ -39,7 +43,8 @@ module kd_tb_client_gen #(
     forever begin
       @(posedge clk);
       acc += rate_num;
-      if (acc >= RATE_DEN && rst_n && (running || widx != 0)) begin
+      holding = hold_next_frame && widx == 0;
+      if (acc >= RATE_DEN && rst_n && (running || widx != 0) && !holding) begin
         acc -= RATE_DEN;
         if (widx == 0) current = source.next();
         if (widx % ROW_WORDS == 0) current.t_in[widx/ROW_WORDS] = cycle + 1;

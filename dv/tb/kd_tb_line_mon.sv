@@ -23,6 +23,7 @@ module kd_tb_line_mon #(
   int tags_checked = 0;
   int tags_strict = 0;
   int last_serial = -1;
+  int grid_losses = 0;
 
   // security context of the transmitting end
   byte unsigned keys[2][];
@@ -666,6 +667,7 @@ module kd_tb_line_mon #(
           lane_word++;
           if (lane_word == FRAME_WORDS) begin
             if (!process_frame()) begin
+              grid_losses++;
               locked = 0;
               prev_mfas = -1;
               smf_index = -1;
