@@ -1091,6 +1091,7 @@ module kd_tb_tests;
 
   `include "kd_tb_release_tests.svh"
   `include "kd_tb_regs_test.svh"
+  `include "kd_tb_hazard_tests.svh"
 
   function automatic int total_errors();
     return errors + tb_otne.u_sb_ab.errors + tb_otne.u_sb_ba.errors + tb_otne.u_sb_ab.model_errors +
@@ -1162,6 +1163,17 @@ module kd_tb_tests;
         smf_wanted = 8;
         tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
       end
+      "slot-drain", "key-tables", "dly-break", "slip-pair": begin
+        hazard_run = 1;
+        frames_wanted = 64;
+        smf_wanted = 4;
+        if (test != "dly-break") begin
+          tx_slot_ab = 0;
+          tx_slot_ba = 0;
+        end
+        tb_otne.u_ch_ab.randomize_lanes(60, 1, 1);
+        tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
+      end
       "regs", "regs-presetn-status": begin
         frames_wanted = 0;
         smf_wanted = 0;
@@ -1207,6 +1219,15 @@ module kd_tb_tests;
       $display("clients at 100 percent valid");
     end
 
+    // +LINE_ALWAYS_VALID: clients and so both lines carry a word on every cycle, and the run
+    // checks that they did
+    if ($test$plusargs("LINE_ALWAYS_VALID")) begin
+      hazard_run = 1;
+      tb_otne.u_gen_a.rate_num = tb_otne.u_gen_a.RATE_DEN;
+      tb_otne.u_gen_b.rate_num = tb_otne.u_gen_b.RATE_DEN;
+      $display("both lines valid on every cycle");
+    end
+
     // +BER=n: one bit in n flipped on every lane of both channels
     if ($value$plusargs("BER=%d", tb_otne.u_ch_ab.ber_inverse)) begin
       tb_otne.u_ch_ba.ber_inverse = tb_otne.u_ch_ab.ber_inverse;
@@ -1240,11 +1261,20 @@ module kd_tb_tests;
     tb_otne.u_gen_a.start($urandom());
     tb_otne.u_gen_b.start($urandom());
     tb_otne.reference_enable <= tb_otne.use_reference;
-    fork
-      configure_end(1);
-      configure_end(0);
-    join
+    if (test == "key-tables") begin
+      table_keys_setup();
+      fork
+        table_configure(1);
+        table_configure(0);
+      join
+    end else begin
+      fork
+        configure_end(1);
+        configure_end(0);
+      join
+    end
     $display("both ends configured at cycle %0d", tb_otne.cycle);
+    line_watch = $test$plusargs("LINE_ALWAYS_VALID");
     if (test == "skew") skew_beyond_limit();
 
     wait_link_up(400);
@@ -1287,6 +1317,7 @@ module kd_tb_tests;
       end
       if (test == "bringup") bringup_ladder();
       if (test inside {"dreset-config", "sec-ecc", "lane-slip", "skew-excursion"}) run_release_test();
+      if (test inside {"slot-drain", "key-tables", "dly-break", "slip-pair"}) run_hazard_test();
       if (test == "campaign") begin
         void'($value$plusargs("FAULTS=%d", campaign_faults));
         open_window();
@@ -1320,6 +1351,7 @@ module kd_tb_tests;
       if (test == "latency") report_latency();
     end
 
+    if (hazard_run) hazard_summary();
     if (total_errors() == 0) begin
       $display(
           "KD-PASS tb_otne %s: every testbench check passed, %0d client frames and %0d SMFs each way matched the model, link up after %0d frames",

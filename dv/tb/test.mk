@@ -82,3 +82,24 @@ TESTS += test-tb-regs-presetn-status
 .PHONY: test-tb-regs-presetn-status
 test-tb-regs-presetn-status: model-lib
 	$(call kd_sim,dv/tb/tb.f,tb_otne,28,+TEST=regs-presetn-status $(call kd_rand_init,28,kd_otne),$(BUILD)/tb/regs-presetn-status.log)
+
+# Hazard runs: loads of the outgoing transmit slot, hash key tables under back-to-back loads, delay
+# buffer double errors right after a break, and deskew with the line valid on every cycle (also
+# on the RAM macro models). A run named in TB_HAZARD_XFAIL is a known issue listed in the README.
+TB_HAZARD_XFAIL :=
+
+define kd_tb_hazard
+$(if $(filter $(1),$(TB_HAZARD_XFAIL)),TESTS_XFAIL,TESTS) += $(1)
+.PHONY: $(1)
+$(1): model-lib
+	$$(call $(if $(filter $(1),$(TB_HAZARD_XFAIL)),kd_sim_xfail,kd_sim),$(2),tb_otne,$(3),$(4) $$(call kd_rand_init,$(3),kd_otne),$$(BUILD)/tb/$(1:test-%=%).log)
+endef
+
+$(eval $(call kd_tb_hazard,test-tb-slot-drain,dv/tb/tb.f,41,+TEST=slot-drain))
+$(eval $(call kd_tb_hazard,test-tb-key-tables,dv/tb/tb.f,42,+TEST=key-tables))
+$(eval $(call kd_tb_hazard,test-tb-dly-break,dv/tb/tb.f,43,+TEST=dly-break))
+$(eval $(call kd_tb_hazard,test-tb-skew-full-valid,dv/tb/tb.f,44,+TEST=skew +LINE_ALWAYS_VALID))
+$(eval $(call kd_tb_hazard,test-tb-slip-pair,dv/tb/tb.f,45,+TEST=slip-pair))
+$(eval $(call kd_tb_hazard,test-tb-slip-pair-full-valid,dv/tb/tb.f,46,+TEST=slip-pair +LINE_ALWAYS_VALID))
+$(eval $(call kd_tb_hazard,test-ram-skew,dv/ram/tb_otne_macro.f,21,+TEST=skew))
+$(eval $(call kd_tb_hazard,test-ram-skew-full-valid,dv/ram/tb_otne_macro.f,44,+TEST=skew +LINE_ALWAYS_VALID))
