@@ -22,8 +22,12 @@ module kd_tb_client_gen #(
   // the frame in progress ends early at this word, so the next sof lands off the grid
   int cut_at_word = -1;
 
-  // stop before the next frame start (also one moved by cut_at_word) until released
-  bit hold_next_frame = 0;
+  // a lone sof on this word of a frame, whose words stay on their grid
+  int extra_sof_at_word = -1;
+
+  // stop before this word of a frame (0 is the next frame start, also one moved by cut_at_word)
+  // until set back to -1
+  int hold_at_word = -1;
   bit holding = 0;
 
   task automatic start(input byte unsigned first_mfas);
@@ -43,13 +47,14 @@ module kd_tb_client_gen #(
     forever begin
       @(posedge clk);
       acc += rate_num;
-      holding = hold_next_frame && widx == 0;
+      holding = hold_at_word >= 0 && widx == hold_at_word;
       if (acc >= RATE_DEN && rst_n && (running || widx != 0) && !holding) begin
         acc -= RATE_DEN;
         if (widx == 0) current = source.next();
         if (widx % ROW_WORDS == 0) current.t_in[widx/ROW_WORDS] = cycle + 1;
         valid <= 1'b1;
-        sof   <= (widx == 0);
+        sof   <= (widx == 0) || (widx == extra_sof_at_word);
+        if (widx == extra_sof_at_word) extra_sof_at_word = -1;
         data  <= get_word(current.b, widx);
         widx++;
         if (widx == FRAME_WORDS) widx = 0;

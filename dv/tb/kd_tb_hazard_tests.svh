@@ -152,9 +152,11 @@
       end
       previous = status;
     end
-    $display("slot drain case %0d: slot 0 taken at line word %0d of frame %0d, last refusal at word %0d of frame %0d (tag ends in word %0d of frame 1)",
-             first_frame, position % FRAME_WORDS, position / FRAME_WORDS,
-             last_refused % FRAME_WORDS, last_refused / FRAME_WORDS, TAG_END_WORD);
+    $display("slot drain case %0d: slot 0 taken at line word %0d of frame %0d, %s (tag ends in word %0d of frame 1)",
+             first_frame, position % FRAME_WORDS, position / FRAME_WORDS, last_refused < 0 ?
+                 "no back-to-back try refused" : $sformatf(
+                 "last refusal at word %0d of frame %0d", last_refused % FRAME_WORDS,
+                 last_refused / FRAME_WORDS), TAG_END_WORD);
     check(!refused, $sformatf("slot drain case %0d: slot 0 never loadable again", first_frame));
     check(status[31:24] == 0, $sformatf("STATUS %08h after the load was taken, staging should be clear",
                                         status));
@@ -364,11 +366,13 @@
   localparam int DRAIN_CYCLES = 160;
 
   // A's client stops at the break, the injection is armed with nothing in flight, and the first
-  // word written into the buffer after the release is the first word after the break.
+  // word written into the buffer after the release is the first word after the break. The lone
+  // sof leaves the grid where it is, so any grid move at the far end comes from the injection.
   task automatic transmit_break_injection(input bit by_sof);
     string what = by_sof ? "misplaced sof" : "client MFAS jump";
     int grid_a = tb_otne.u_mon_a.grid_losses;
     int grid_b = tb_otne.u_mon_b.grid_losses;
+    int sof_word = $urandom_range(1, FRAME_WORDS - 1);
     int in_flight = 0;
     int jump_to;
     logic [31:0] alarm;
@@ -381,30 +385,32 @@
     tb_otne.u_mon_b.disarm();
     tb_otne.u_mon_a.lck_words_allowed = 1;
     if (by_sof) begin
-      while (tb_otne.u_gen_a.current.b[MFAS_POS] % SMF_FRAMES == 5) @(posedge tb_otne.clk);
+      while (tb_otne.u_gen_a.current.b[MFAS_POS] % SMF_FRAMES != 4) @(posedge tb_otne.clk);
       while (tb_otne.u_gen_a.current.b[MFAS_POS] % SMF_FRAMES != 5) @(posedge tb_otne.clk);
-      tb_otne.u_gen_a.cut_at_word = 150 + $urandom_range(100);
+      tb_otne.u_gen_a.hold_at_word = sof_word;
+      tb_otne.u_gen_a.extra_sof_at_word = sof_word;
+      what = $sformatf("%s on word %0d of frame 5", what, sof_word);
     end else begin
       while (tb_otne.u_gen_a.current.b[MFAS_POS] % SMF_FRAMES != 7) @(posedge tb_otne.clk);
       jump_to = (tb_otne.u_gen_a.source.mfas + 32 + 3) & 8'hFF;
       tb_otne.u_gen_a.source.mfas = jump_to;
+      tb_otne.u_gen_a.hold_at_word = 0;
     end
-    tb_otne.u_gen_a.hold_next_frame = 1;
     wait (tb_otne.u_gen_a.holding);
     repeat (DRAIN_CYCLES) @(posedge tb_otne.clk);
     fork
       begin
         tb_otne.u_apb_a.inject(tb_otne.u_apb_a.INJ_STX_ECC_DOUBLE);
-        tb_otne.u_gen_a.hold_next_frame = 0;
+        tb_otne.u_gen_a.hold_at_word = -1;
       end
-      while (tb_otne.u_gen_a.hold_next_frame) begin
+      while (tb_otne.u_gen_a.hold_at_word >= 0) begin
         @(posedge tb_otne.clk);
         in_flight += tb_otne.a_line_tx_valid;
       end
     join
     hit = tb_otne.cycle;
-    check(in_flight == 0, $sformatf("%0d words left A while its client held before the %s", in_flight,
-                                    what));
+    check(in_flight == 0, $sformatf("%0d words left A while its client held before the %s",
+                                    in_flight, what));
     $display("double error armed in A's transmit delay buffer for the first word after the %s, released at cycle %0d",
              what, hit);
 
@@ -414,12 +420,14 @@
     apb_read(0, tb_otne.u_apb_a.ALARM, alarm);
     check_moved(1, "STX_ECC_UNCORR", 1, 1);
     check_moved(1, "STX_ECC_CORR", 0, 0);
-    check_moved(1, "TX_BREAK", 1, by_sof ? 2 : 1);
-    if (by_sof) check_moved(1, "SOF_ERR", 1, 3);
-    else check_moved(1, "MFAS_ERR", 1, 1);
+    check_moved(1, "TX_BREAK", 1, 1);
+    check_moved(1, "SOF_ERR", by_sof, by_sof);
+    check_moved(1, "MFAS_ERR", !by_sof, !by_sof);
     check_moved(0, "FAS_ERR", 0, 0);
+    check_moved(0, "SKEW_ERR", 0, 0);
+    check_moved(0, "LANE_SLIP", 0, 0);
     check_moved(0, "VERD_REPLAY", 0, 0);
-    check(alarm[2:1] == 0, $sformatf("B ALARM %08h after the %s with the injection, no OOF or LOF expected",
+    check(alarm[2:0] == 0, $sformatf("B ALARM %08h after the %s with the injection, no alignment loss, OOF or LOF expected",
                                     alarm, what));
     check(tb_otne.u_mon_a.grid_losses == grid_a,
           $sformatf("A's line lost its frame grid after the %s", what));
@@ -428,12 +436,13 @@
   endtask
 
   // The register map cannot place a receive injection on one word, so this one is armed as soon
-  // as STATUS shows the lanes aligned again after a cut with moved lanes.
+  // as STATUS shows the lanes aligned again after a cut with moved lanes. The lanes stay aligned
+  // through a short cut and drop out only when the moved lanes miss their FAS.
   task automatic receive_realign_injection();
     logic [31:0] status;
     logic [31:0] alarm;
     longint back;
-    int polls = 0;
+    bit dropped = 0;
     take_baselines();
     tb_otne.u_sb_ab.disarm();
     tb_otne.u_mon_b.disarm();
@@ -442,15 +451,17 @@
     tb_otne.u_ch_ab.randomize_lanes($urandom_range(20, 100), 1, 1);
     for (int p = 0; p < LANES; p++) tb_otne.u_ch_ab.set_cut(p, 0);
     back = tb_otne.cycle;
-    do begin
+    while (tb_otne.cycle - back < 64 * CYCLES_PER_FRAME) begin
       tb_otne.u_apb_b.read(tb_otne.u_apb_b.STATUS, status);
-      polls++;
-    end while (!status[tb_otne.u_apb_b.ST_LANE_ALIGN] && tb_otne.cycle - back < 64 * CYCLES_PER_FRAME);
+      if (!status[tb_otne.u_apb_b.ST_LANE_ALIGN]) dropped = 1;
+      else if (dropped) break;
+    end
     tb_otne.u_apb_b.inject(tb_otne.u_apb_b.INJ_SRX_ECC_DOUBLE);
     $display("B aligned %.1f frames after the return, double error armed in its receive delay buffer at cycle %0d; %s",
              real'(tb_otne.cycle - back) / CYCLES_PER_FRAME, tb_otne.cycle,
              tb_otne.u_ch_ab.describe());
-    check(status[tb_otne.u_apb_b.ST_LANE_ALIGN], "B never aligned after the cut");
+    check(dropped && status[tb_otne.u_apb_b.ST_LANE_ALIGN],
+          $sformatf("B's lanes did not realign within 64 frames of the return (STATUS %08h)", status));
     close_window_ab(back, 96, "realignment");
 
     // from the pass on, nothing may lose the frame again
@@ -509,7 +520,7 @@
           $sformatf("A to B lanes span %0d lane words, 120 wanted", high - low));
   endfunction
 
-  // a lane with room for two more words of delay before it is the most delayed one
+  // a lane with room for one more word of delay before it is the most delayed one
   function automatic int slip_lane();
     int most = 0;
     int lane;
@@ -518,64 +529,65 @@
     return lane;
   endfunction
 
-  // Two slips of one word on one lane of A to B, one FAS apart. With the line valid on every
-  // cycle the second forces a realignment, at the OTU4 rate both are absorbed.
-  task automatic slip_pair(input bit full_valid);
+  localparam int SLIPS = 4;
+
+  // Four slips of one word on one lane of A to B, one lane FAS apart, later and earlier in turn.
+  // With the line valid on every cycle the second and fourth realign the group, and at the OTU4
+  // rate all four are absorbed.
+  task automatic slip_series(input bit full_valid);
     int lane = slip_lane();
-    string what = $sformatf("two slips on A to B physical lane %0d (skew %0d) %s", lane,
-                            tb_otne.u_ch_ab.skew[lane], full_valid ? "with the line valid on every cycle" :
-                            "at the OTU4 rate");
-    int strict_ab = tb_otne.u_sb_ab.strict_frames;
+    string what = $sformatf("A to B physical lane %0d (skew %0d) %s", lane, tb_otne.u_ch_ab.skew[lane],
+                            full_valid ? "with the line valid on every cycle" : "at the OTU4 rate");
+    int strict_ab;
     int unaligned = 0;
-    longint second;
+    longint slipped;
     logic [31:0] status;
     logic [31:0] alarm;
 
     take_baselines();
-    tb_otne.u_apb_b.write(tb_otne.u_apb_b.ALARM, 32'hFFFFFFFF);
-    wait_ahead_of_fas(1, lane, SLIP_LEAD);
-    tb_otne.u_ch_ab.word_slip(lane, 1);
-    $display("%s: first at cycle %0d", what, tb_otne.cycle);
-    wait_ahead_of_fas(1, lane, SLIP_LEAD);
-    check(tb_otne.u_sb_ab.strict && tb_otne.u_sb_ab.strict_frames > strict_ab,
-          $sformatf("B's client not exact between the %s", what));
-    if (full_valid) begin
-      tb_otne.u_sb_ab.disarm();
-      tb_otne.u_mon_b.disarm();
-    end
-    tb_otne.u_ch_ab.word_slip(lane, 1);
-    second = tb_otne.cycle;
-    $display("%s: second at cycle %0d", what, second);
-
-    if (full_valid) begin
-      close_window_ab(second, 96, "second slip");
-    end else begin
-      for (int n = 0; n < 40; n++) begin
-        repeat (CYCLES_PER_FRAME / 10) @(posedge tb_otne.clk);
-        tb_otne.u_apb_b.read(tb_otne.u_apb_b.STATUS, status);
-        if (!status[0] || status[2:1] != 0) unaligned++;
+    for (int n = 0; n < SLIPS; n++) begin
+      bit realigns = full_valid && n % 2 == 1;
+      string slip = $sformatf("slip %0d on %s", n + 1, what);
+      tb_otne.u_apb_b.write(tb_otne.u_apb_b.ALARM, 32'hFFFFFFFF);
+      strict_ab = tb_otne.u_sb_ab.strict_frames;
+      wait_ahead_of_fas(1, lane, SLIP_LEAD);
+      if (realigns) begin
+        tb_otne.u_sb_ab.disarm();
+        tb_otne.u_mon_b.disarm();
       end
-      check(unaligned == 0, $sformatf("%0d of 40 polls after the %s saw no lane alignment, OOF or LOF",
-                                      unaligned, what));
+      tb_otne.u_ch_ab.word_slip(lane, n % 2 ? -1 : 1);
+      slipped = tb_otne.cycle;
+      $display("%s at cycle %0d", slip, slipped);
+
+      if (realigns) begin
+        close_window_ab(slipped, 96, $sformatf("slip %0d", n + 1));
+      end else begin
+        for (int k = 0; k < 40; k++) begin
+          repeat (CYCLES_PER_FRAME / 10) @(posedge tb_otne.clk);
+          tb_otne.u_apb_b.read(tb_otne.u_apb_b.STATUS, status);
+          if (!status[0] || status[2:1] != 0) unaligned++;
+        end
+      end
+      repeat (2 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
+      tb_otne.u_apb_b.read(tb_otne.u_apb_b.ALARM, alarm);
+      check(alarm[0] == realigns && alarm[10] == realigns && alarm[11],
+            $sformatf("B ALARM %08h after %s, %s", alarm, slip,
+                      realigns ? "the slip should have realigned the group" :
+                      "the slip should have been absorbed"));
+      check(tb_otne.u_sb_ab.strict && tb_otne.u_sb_ab.strict_frames > strict_ab,
+            $sformatf("B's client not exact after %s", slip));
     end
-    repeat (4 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
-    tb_otne.u_apb_b.read(tb_otne.u_apb_b.ALARM, alarm);
+    check(unaligned == 0, $sformatf("%0d polls after the absorbed slips on %s saw no lane alignment, OOF or LOF",
+                                    unaligned, what));
     read_moves();
-    if (full_valid) begin
-      check_moved(0, "SKEW_ERR", 1, 1);
-      check_moved(0, "LANE_SLIP", 1, 2);
-      check(alarm[0], $sformatf("B ALARM %08h, the second slip should have cost lane alignment", alarm));
-    end else begin
-      check_moved(0, "SKEW_ERR", 0, 0);
-      check_moved(0, "LANE_SLIP", 2, 2);
+    check_moved(0, "LANE_SLIP", SLIPS, SLIPS);
+    check_moved(0, "SKEW_ERR", full_valid ? SLIPS / 2 : 0, full_valid ? SLIPS / 2 : 0);
+    check_moved(0, "LRX_ECC_UNCORR", 0, 0);
+    if (!full_valid) begin
       check_moved(0, "FEC_UNCORR", 0, 0);
       check_moved(0, "VERD_MISMATCH", 0, 0);
-      check(alarm[2:0] == 0 && !alarm[10],
-            $sformatf("B ALARM %08h after the %s, no alignment loss, OOF, LOF or skew error expected",
-                      alarm, what));
+      check_moved(0, "VERD_LOST", 0, 0);
     end
-    check(tb_otne.u_sb_ab.strict && tb_otne.u_sb_ab.strict_frames > strict_ab + 8,
-          $sformatf("B's client not exact after the %s", what));
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -586,7 +598,7 @@
       "slot-drain": slot_drain();
       "key-tables": table_switch();
       "dly-break": dly_break();
-      "slip-pair": slip_pair($test$plusargs("LINE_ALWAYS_VALID"));
+      "slip-series": slip_series($test$plusargs("LINE_ALWAYS_VALID"));
       default: fail($sformatf("no hazard test named %s", test));
     endcase
     repeat (8 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);

@@ -1163,7 +1163,7 @@ module kd_tb_tests;
         smf_wanted = 8;
         tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
       end
-      "slot-drain", "key-tables", "dly-break", "slip-pair": begin
+      "slot-drain", "key-tables", "dly-break", "slip-series": begin
         hazard_run = 1;
         frames_wanted = 64;
         smf_wanted = 4;
@@ -1317,7 +1317,7 @@ module kd_tb_tests;
       end
       if (test == "bringup") bringup_ladder();
       if (test inside {"dreset-config", "sec-ecc", "lane-slip", "skew-excursion"}) run_release_test();
-      if (test inside {"slot-drain", "key-tables", "dly-break", "slip-pair"}) run_hazard_test();
+      if (test inside {"slot-drain", "key-tables", "dly-break", "slip-series"}) run_hazard_test();
       if (test == "campaign") begin
         void'($value$plusargs("FAULTS=%d", campaign_faults));
         open_window();
