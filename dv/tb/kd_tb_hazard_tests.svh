@@ -574,7 +574,8 @@
             $sformatf("B ALARM %08h after %s, %s", alarm, slip,
                       realigns ? "the slip should have realigned the group" :
                       "the slip should have been absorbed"));
-      check(tb_otne.u_sb_ab.strict && tb_otne.u_sb_ab.strict_frames > strict_ab,
+      // a closed window restarts the scoreboard's count
+      check(tb_otne.u_sb_ab.strict && tb_otne.u_sb_ab.strict_frames > (realigns ? 0 : strict_ab),
             $sformatf("B's client not exact after %s", slip));
     end
     check(unaligned == 0, $sformatf("%0d polls after the absorbed slips on %s saw no lane alignment, OOF or LOF",
