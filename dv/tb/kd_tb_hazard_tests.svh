@@ -49,8 +49,8 @@
 
   // The last tag bytes leave in word 306 of frame 1, which reaches the line in the lane word
   // group 304 to 311. A load must be refused before that group's first lane word less the
-  // transmit latency limit, and accepted within about 60 cycles of its last lane word (status
-  // lag, one attempt and the line's own delay).
+  // transmit latency limit, and taken within 60 lane words of its last one, which covers the
+  // status lag, one attempt and the line's own delay.
   localparam int TAG_END_WORD = 306;
   localparam int TAG_END_EARLIEST = 304 - 120;
   localparam int TAG_END_LATEST = 311 + 60;
