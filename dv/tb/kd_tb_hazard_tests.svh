@@ -608,6 +608,7 @@
   function automatic void hazard_summary();
     if (line_watch) check_line_always_valid();
     if (test == "skew") check_skew_span();
-    $display("KD-CHECKS %0d checks of %s", hazard_checks, test);
+    $display("KD-CHECKS %0d checks of %s, and %0d and %0d client frames compared strictly (A to B, B to A)",
+             hazard_checks, test, tb_otne.u_sb_ab.strict_frames, tb_otne.u_sb_ba.strict_frames);
     if (hazard_checks == 0) fail("no check ran");
   endfunction

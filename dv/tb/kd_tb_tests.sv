@@ -1159,6 +1159,7 @@ module kd_tb_tests;
         tb_otne.u_ch_ba.randomize_lanes(40, 1, 1);
       end
       "skew": begin
+        hazard_run = 1;
         frames_wanted = 128;
         smf_wanted = 8;
         tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
