@@ -115,7 +115,7 @@
     tb_otne.u_apb_a.write(tb_otne.u_apb_a.CTRL, ctrl_base | (1 << tb_otne.u_apb_a.CTRL_TX_SLOT));
     $display("slot drain case %0d: A switches to slot 1 at cycle %0d", first_frame, tb_otne.cycle);
 
-    // one attempt in the middle of each frame up to the tag frames
+    // one try in the middle of each frame through the two tag frames
     frame = first_frame;
     next_smf = first_frame < 13;
     while (refused && !(next_smf && frame > 1)) begin
