@@ -2,7 +2,9 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
-through it. A second reading of the plan against the requirements added the cases marked R2. A code
+through it. A second reading of the plan against the requirements added the cases marked R2. The move of the
+RAM wrapper from register-file macros to one-port macros was reviewed the same way, which added DR-12
+to DR-15. A code
 review of the landed RTL, its known issues and the proofs and tests written after it added the cases
 marked C. Each row gives the failing case, its severity, the fix taken into the design and the test or
 run that covers it.
@@ -83,6 +85,43 @@ run that covers it.
      - Medium
      - The SMF position comes from the multiframe flywheel
      - ``test-tb-mfas-codeword``, ``test-frm-rx``
+   * - DR-12
+     - At the skew limit the earliest lane writes address P in the cycle that the common read reads P.
+       With the read winning its bank and the write waiting, a bypass that included writes of the same
+       cycle returned the new word, so that lane read wrong in every word at a legal skew
+     - Medium
+     - A read and a write of one address in the same cycle return the old word. The bypass compares
+       only writes buffered in earlier cycles, and the wrapper checker asserts that a read returns the
+       last word written in an earlier cycle
+     - ``test-ram``, ``formal-ram``, ``test-lrx`` (limit runs at every-cycle valid and the OTU4 rate),
+       ``test-lrx-macro``, ``test-tb-skew``, ``test-tb-skew-full-valid``, ``test-ram-skew``,
+       ``test-ram-skew-full-valid``
+   * - DR-13
+     - On a line valid on every cycle a write left waiting across a slip has no free bank cycle to drain
+       in, so repeated one-word slips on one lane overflowed the write buffer and a dropped write read
+       back as good data
+     - Medium
+     - The wrapper never drops a write silently and reports an overflow. The lane receiver realigns on a
+       second slip of one lane with no idle line cycle since its first, counts it as a skew error, and
+       treats an overflow the same way
+     - ``test-ram``, ``test-ram-occupancy``, ``formal-ram``, ``test-lrx`` (``slips``, ``slipsidle``,
+       ``overflow``), ``test-tb-slip-series``, ``test-tb-slip-series-full-valid``
+   * - DR-14
+     - The one-port macros raise the count to 40 for the deskew and 26 for the row buffer, and the only
+       clean trial layout was of a unit whose buffer moves to flops
+     - Low
+     - ``kd_lrx`` and ``kd_fdec`` were laid out with their real macro counts before the wrapper logic
+       was written, at the smallest halo that routes clean, and again on the final RTL
+     - ``make pnr`` (``pnr/README.rst``)
+   * - DR-15
+     - With two pipeline stages per AES round (about 30) words would leave the 16-entry keystream delay
+       buffers before their keystream, because the controllers took their delay from a second copy of
+       the AES latency
+     - Low
+     - Both controllers take the AES pipeline depth, and each buffer holds that depth less one, rounded
+       up to a power of two (16 now, 32 at 30 stages). Elaboration stops above 32 entries or when the
+       two latency constants differ
+     - ``test-sec-dly``, ``test-sec-dly-30``, ``test-sec-dly-33``, ``test-sec-dly-elab``
    * - R2-1
      - Zeroize in mid-traffic let blocks with partly cleared round keys leave as ciphertext, which gives
        away the first two round keys and so the key
@@ -215,3 +254,35 @@ run that covers it.
      - Low
      - The monitor accepts a frame whose tag bytes are all zero after a zeroize (testbench only)
      - ``test-tb-zeroize``, ``make coverage``
+   * - C-15
+     - Each direction made one GHASH power table at a time, slot 0 first, so reloading slot 0 more
+       often than every 780 ``clk`` cycles kept slot 1 from ever reading ready
+     - Medium
+     - The power tables take turns when both slots wait, so a slot waits for at most one table of the
+       other. A slot reads ready at most 1,650 ``clk`` cycles after its load (register map), and
+       ``kd_ghs_sva`` asserts 1,570 cycles from the hash key
+     - ``test-sec-real-table_order``, ``test-tb-key-tables``
+   * - C-16
+     - ``TX_SLOT_ACTIVE`` turns at the header in frame 14, so a load of the old slot was accepted in
+       frames 14 and 15 of its last SMF and frames 0 and 1 of the next, and spoiled that SMF and its tag
+     - High
+     - The transmit controller reports each slot that still carries a header, words, a GHASH or a tag.
+       Management refuses a load of the slot that is not active while its bit is set, STATUS bit 23
+       ``TX_SLOT_DRAIN`` shows it, and the bit clears in the cycle after the tag word of frame 1 has left
+     - ``test-sec-real-drain_load``, ``test-mgt``, ``test-tb-slot-drain``, ``test-tb-regs``
+   * - C-17
+     - An uncorrectable sideband on the first word after a break or realignment was rebuilt as the
+       position after the word before, so an MFAS jump left a stale MFAS on the line and a receive
+       realignment delivered word 407 as word 402 without its break bit
+     - Medium
+     - Position, alignment and break bits travel in flops beside the buffer, so the word leaves where
+       it entered. Only the frame number comes from the previous word, and every byte is flagged bad
+     - ``test-sec-ecc_sideband_break``, ``test-sec-ecc_sideband_realign`` (model and real engines),
+       ``test-sec-dly``, ``test-tb-dly-break`` (data errors only, see the README)
+   * - C-18
+     - The lane checker's position functions kept static variables, and lint never read the bound
+       checkers
+     - Low
+     - The functions are automatic, and ``make lint`` runs Verilator and slang with and without the
+       checkers, every waiver with its reason
+     - ``make lint``
