@@ -8,7 +8,7 @@ proc kd_read_libraries {} {
                  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
     lappend libs $lib_dir/asap7sc7p5t_$group
   }
-  lappend libs $lib_dir/fakeregfile_128x64.lib
+  lappend libs $lib_dir/fakeram7_256x32.lib
   read_liberty $libs
 
   # the platform's own exclusions: fractional drives, scan and clock-gate cells
@@ -55,6 +55,10 @@ proc kd_read_design {root top resets} {
   }
   read_rtl {*}$options $files
   set_reset_inputs $resets
+
+  # The RAM wrapper keeps arrays of up to 32 words in flops, and the security
+  # delay line (16 x 438) is over the default limit of 4096 bits.
+  set_memory_limit 16384
 
   # registers keep the polarity of the source, for the equivalence check
   set_design_rules -same_polarity
