@@ -8,3 +8,6 @@ cov_tb_code := $(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))%.o $(VM_PREFIX)_kd_tb_
 
 $(cov_tb_code): override OPT_FAST := -O0
 $(cov_tb_code): override VK_PCH_I_FAST :=
+
+# the runtime objects alone, built once and shared by every bench
+cov_runtime: $(VK_GLOBAL_OBJS)

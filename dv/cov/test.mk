@@ -34,11 +34,18 @@ cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 # Runs are named bench-tag. The unit runs repeat the seeds and plusargs of their simulator runs.
 # The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
 # plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
-COV_UNIT_RUNS = aes-1 aes-2 fenc-1 fdec-1 fdec-limit fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
+COV_UNIT_RUNS = fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
 	ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
-	$(addprefix lrx-,$(LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
-COV_TB_RUNS := campaign bringup zeroize
-COV_RUNS = $(COV_UNIT_RUNS) $(addprefix tb-,$(COV_TB_RUNS))
+	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
+COV_TB_RUNS := campaign zeroize
+
+# A lane receiver run of its own that starts two frames before the marker count wraps, so that the
+# lock unit measures a frame age across the wrap. Only the top-level bring-up reached that before.
+COV_LRX_RUNS := random.36.82.238
+
+# The top-level runs come first, because make starts jobs in this order and their bench takes
+# the longest to build.
+COV_RUNS = $(addprefix tb-,$(COV_TB_RUNS)) $(COV_UNIT_RUNS)
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
 COV_XFAIL :=
@@ -89,7 +96,28 @@ $(COV_BUILD)/command/%: FORCE
 	@echo '$(call cov_build_command,$*)' > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% | model-lib
+# Verilator's runtime library is the same for every bench, so it is compiled once, for an empty
+# bench with the same options, and copied into each bench ahead of its compile. A bench whose
+# runtime settings differ from the empty bench's compiles its own.
+COV_RUNTIME := $(COV_BUILD)/runtime
+cov_runtime_settings = grep -E '^VM_(C11|COVERAGE|SC|TIMING|TRACE[A-Z_]*|VPI) ' $(1)/*_classes.mk
+
+$(COV_BUILD)/command/runtime: FORCE
+	@mkdir -p $(@D)
+	@echo '$(COV_VERILATE)' > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(COV_RUNTIME)/done: dv/cov/compile.mk dv/cov/kd_cov_runtime.sv $(COV_BUILD)/command/runtime
+	@rm -rf $(@D)
+	@mkdir -p $(@D) $(COV_BUILD)/log
+	@$(COV_VERILATE) dv/cov/kd_cov_runtime.sv --top-module kd_cov_runtime -Mdir $(@D) \
+	  > $(COV_BUILD)/log/build_runtime.log 2>&1 || { echo "FAIL coverage runtime"; exit 1; }
+	@$(MAKE) --no-print-directory -C $(@D) -f Vkd_cov_runtime.mk -f $(CURDIR)/dv/cov/compile.mk \
+	  cov_runtime >> $(COV_BUILD)/log/build_runtime.log 2>&1 || { echo "FAIL coverage runtime"; exit 1; }
+	@$(call cov_runtime_settings,$(@D)) > $(@D)/settings
+	@touch $@
+
+$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% $(COV_RUNTIME)/done | model-lib
 	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
 	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
@@ -100,6 +128,8 @@ $(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% | model-lib
 	@sed 's/^[^:]*: *//' $(@D)/V$(call cov_top,$*)__ver.d | tr ' ' '\n' | grep . | sort -u > $(@D)/inputs
 	@{ echo "$@: $$(tr '\n' ' ' < $(@D)/inputs)"; sed 's/$$/:/' $(@D)/inputs; } > $(COV_BUILD)/dep/$*.d
 	@echo "compile $*"
+	@$(call cov_runtime_settings,$(@D)) | cmp -s - $(COV_RUNTIME)/settings && \
+	  cp $(COV_RUNTIME)/verilated*.o $(@D)/ || echo "compile $* with its own runtime"
 	@start=$$(date +%s); $(MAKE) --no-print-directory -C $(@D) -f V$(call cov_top,$*).mk \
 	  -f $(CURDIR)/dv/cov/compile.mk OPT_FAST=$(COV_OPT) sim >> $(COV_BUILD)/log/build_$*.log 2>&1 || \
 	  { grep -m 10 -i 'error' $(COV_BUILD)/log/build_$*.log; echo "FAIL coverage build $*"; exit 1; }; \

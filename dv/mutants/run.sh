@@ -61,6 +61,14 @@ if [[ ${1:-} == --one ]]; then
   exit 0
 fi
 
+# With --collect the rows have already run one by one under make, after their tests passed on
+# the unchanged tree, so only the unchanged copy for prove.sh and the verdicts remain.
+collect=0
+if [[ ${1:-} == --collect ]]; then
+  collect=1
+  shift
+fi
+
 mkdir -p "$out"
 ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
@@ -70,29 +78,36 @@ fi
 # every test must pass on the unchanged sources first
 base=$out/base
 copy_tree "$base"
-baseline_ok=1
-for test in $(tail -n +2 "$table" | cut -f8 | sort -u); do
-  if timeout "$limit" make -C "$base" "$test" BUILD=build >"$base/$test.log" 2>&1; then
-    echo "base $test passes"
-  else
-    echo "base $test FAILS, so its mutants have no verdict"
-    baseline_ok=0
+if [[ $collect -eq 0 ]]; then
+  baseline_ok=1
+  for test in $(tail -n +2 "$table" | cut -f8 | sort -u); do
+    if timeout "$limit" make -C "$base" "$test" BUILD=build >"$base/$test.log" 2>&1; then
+      echo "base $test passes"
+    else
+      echo "base $test FAILS, so its mutants have no verdict"
+      baseline_ok=0
+    fi
+  done
+  if [[ $baseline_ok -eq 0 ]]; then
+    exit 1
   fi
-done
-if [[ $baseline_ok -eq 0 ]]; then
-  exit 1
-fi
 
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash "$0" --one {}
+  printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash "$0" --one {}
+fi
 
 # collect results; every survivor or timeout needs a line in the waiver file
 results=$out/results.tsv
 printf 'id\tresult\tnote\n' >"$results"
+status=0
 for id in "${ids[@]}"; do
-  cat "$out/$id/result" >>"$results"
+  if [[ -f $out/$id/result ]]; then
+    cat "$out/$id/result" >>"$results"
+  else
+    echo "$id has no result"
+    status=1
+  fi
 done
 
-status=0
 waived=0
 while IFS=$'\t' read -r id result _; do
   [[ $result == survived || $result == timeout ]] || continue

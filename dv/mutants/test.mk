@@ -1,4 +1,19 @@
 # mutation campaign, kept out of TESTS
-.PHONY: mutants
-mutants:
-	MUTANT_BUILD=$(abspath $(BUILD))/mutants bash dv/mutants/run.sh
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_OUT := $(abspath $(BUILD))/mutants
+MUTANT_IDS := $(shell tail -n +2 $(MUTANT_TABLE) | cut -f1)
+mutant_test = $(shell awk -F'\t' '$$1 == "$(1)" { print $$8 }' $(MUTANT_TABLE))
+
+.PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@MUTANT_BUILD=$(MUTANT_OUT) bash dv/mutants/run.sh --collect
+
+# A row runs once its test has passed on the unchanged tree, because a kill means nothing when the
+# test fails anyway. The row's own make joins the jobserver, so its test runs in parallel too.
+define mutant_row
+mutant-$(1): $(call mutant_test,$(1))
+	+@MUTANT_BUILD=$(MUTANT_OUT) bash dv/mutants/run.sh --one $(1)
+endef
+$(foreach id,$(MUTANT_IDS),$(eval $(call mutant_row,$(id))))
