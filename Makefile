@@ -37,7 +37,9 @@ lint:
 elab:
 	cd rtl && $(call SYN_LINT,$(TOP),kd_otne.f)
 
-test: $(TESTS) $(TESTS_XFAIL)
+# With coverage among the goals, its longest chains start first, as they would otherwise wait
+# until every test has started.
+test: $(if $(filter coverage,$(MAKECMDGOALS)),$(COV_FIRST)) $(TESTS) $(TESTS_XFAIL)
 	@echo "all tests passed: $(TESTS)"
 
 clean:

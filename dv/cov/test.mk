@@ -43,9 +43,12 @@ COV_TB_RUNS := campaign zeroize
 # lock unit measures a frame age across the wrap. Only the top-level bring-up reached that before.
 COV_LRX_RUNS := random.36.82.238
 
-# The top-level runs come first, because make starts jobs in this order and their bench takes
-# the longest to build.
 COV_RUNS = $(addprefix tb-,$(COV_TB_RUNS)) $(COV_UNIT_RUNS)
+
+# The longest chains, the top-level bench with its runs and the decoder's run of every rate. Make
+# starts jobs in the order of their prerequisites, so the top Makefile puts these ahead of the tests
+# when coverage is among the goals.
+COV_FIRST := $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(addprefix tb-,$(COV_TB_RUNS)) fdec-1))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
 COV_XFAIL :=
