@@ -37,9 +37,8 @@ lint:
 elab:
 	cd rtl && $(call SYN_LINT,$(TOP),kd_otne.f)
 
-# With coverage among the goals, its longest chains start first, as they would otherwise wait
-# until every test has started.
-test: $(if $(filter coverage,$(MAKECMDGOALS)),$(COV_FIRST)) $(TESTS) $(TESTS_XFAIL)
+# with coverage among the goals, its runs start first (dv/cov/test.mk)
+test: $(if $(COV_APART),coverage-runs) $(TESTS) $(TESTS_XFAIL)
 	@echo "all tests passed: $(TESTS)"
 
 clean:

@@ -5,11 +5,15 @@ COV_MIN := 90
 COV_OPT ?= -O1
 COV_TIMEOUT ?= 2400
 
+# Coverage links a copy of the model of its own, so that its runs can go in a make of their own
+# beside the tests, which build the other copy.
+COV_MODEL := $(COV_BUILD)/model/libkdmodel
+
 # Verilation and compilation are separate steps, so that every bench compiles under the
 # jobserver of the make that runs coverage and make -j bounds all compile jobs together.
 COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	--output-split 20000 --output-split-cfuncs 5000 -f dv/cov/verilator.f dv/cov/testbench.vlt \
-	-LDFLAGS $(abspath $(MODEL_LIB)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))
+	-LDFLAGS $(abspath $(COV_MODEL)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(COV_MODEL)))
 
 # testbenches: file list and top; tb is the top-level bench shared by every top-level run
 COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain lrx ltx ltx_lrx mgt ohp sec line_check
@@ -44,11 +48,13 @@ COV_TB_RUNS := campaign zeroize
 COV_LRX_RUNS := random.36.82.238
 
 COV_RUNS = $(addprefix tb-,$(COV_TB_RUNS)) $(COV_UNIT_RUNS)
+COV_DATS = $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(COV_RUNS)))
 
-# The longest chains, the top-level bench with its runs and the decoder's run of every rate. Make
-# starts jobs in the order of their prerequisites, so the top Makefile puts these ahead of the tests
-# when coverage is among the goals.
-COV_FIRST := $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(addprefix tb-,$(COV_TB_RUNS)) fdec-1))
+# Make starts a job only when it meets the target in its walk over the goals, and it waits for a
+# free job slot before it walks on. With coverage beside the tests in one make, the runs go into a
+# make of their own that the top Makefile starts ahead of the tests, or the top-level bench and its
+# runs would start only after the last test.
+COV_APART := $(and $(filter coverage,$(MAKECMDGOALS)),$(filter test,$(MAKECMDGOALS)))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
 COV_XFAIL :=
@@ -120,7 +126,12 @@ $(COV_RUNTIME)/done: dv/cov/compile.mk dv/cov/kd_cov_runtime.sv $(COV_BUILD)/com
 	@$(call cov_runtime_settings,$(@D)) > $(@D)/settings
 	@touch $@
 
-$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% $(COV_RUNTIME)/done | model-lib
+$(COV_MODEL).so: $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c $(MODEL_DIR)/kd_model_fixed.c $(MODEL_HDR)
+	@mkdir -p $(@D)
+	@$(CC) $(MODEL_CFLAGS) -shared -o $@ $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c $(MODEL_DIR)/kd_model_fixed.c -lcrypto
+
+# The top-level bench does not wait for the runtime, because its verilation alone takes longer.
+$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% $$(if $$(filter tb,$$*),,$(COV_RUNTIME)/done) | $(COV_MODEL).so
 	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
 	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
@@ -131,7 +142,7 @@ $(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% $(COV_RUNTIME)/
 	@sed 's/^[^:]*: *//' $(@D)/V$(call cov_top,$*)__ver.d | tr ' ' '\n' | grep . | sort -u > $(@D)/inputs
 	@{ echo "$@: $$(tr '\n' ' ' < $(@D)/inputs)"; sed 's/$$/:/' $(@D)/inputs; } > $(COV_BUILD)/dep/$*.d
 	@echo "compile $*"
-	@$(call cov_runtime_settings,$(@D)) | cmp -s - $(COV_RUNTIME)/settings && \
+	@test -f $(COV_RUNTIME)/done && $(call cov_runtime_settings,$(@D)) | cmp -s - $(COV_RUNTIME)/settings && \
 	  cp $(COV_RUNTIME)/verilated*.o $(@D)/ || echo "compile $* with its own runtime"
 	@start=$$(date +%s); $(MAKE) --no-print-directory -C $(@D) -f V$(call cov_top,$*).mk \
 	  -f $(CURDIR)/dv/cov/compile.mk OPT_FAST=$(COV_OPT) sim >> $(COV_BUILD)/log/build_$*.log 2>&1 || \
@@ -145,7 +156,7 @@ $(COV_BUILD)/run/%: FORCE
 	@echo '$(call cov_run,$(call cov_bench,$*),$*)' > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(MODEL_LIB).so $(COV_BUILD)/run/%
+$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(COV_MODEL).so $(COV_BUILD)/run/%
 	@mkdir -p $(@D) $(COV_BUILD)/log
 	@echo "coverage run $*"
 	@start=$$(date +%s); timeout $(COV_TIMEOUT) $(call cov_run,$<,$*) +verilator+coverage+file+$@.part \
@@ -173,8 +184,12 @@ define cov_merge
 	  $(1)/merged.dat > $(1)/report.txt; rc=$$?; cat $(1)/report.txt; exit $$rc
 endef
 
-coverage: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_RUNS))) $$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL))
-	$(call cov_merge,$(COV_BUILD),$(filter %.dat,$^))
+.PHONY: coverage-runs
+coverage-runs:
+	+@$(MAKE) --no-print-directory $(COV_DATS) $(addprefix $(COV_BUILD)/xfail/,$(COV_XFAIL))
+
+coverage: $(if $(COV_APART),coverage-runs,$$(COV_DATS) $$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL)))
+	$(call cov_merge,$(COV_BUILD),$(COV_DATS))
 
 # the unit runs alone, for a quick reading while the top-level bench is built; never a sign-off
 coverage-units: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_UNIT_RUNS)))
