@@ -43,9 +43,10 @@ COV_UNIT_RUNS = fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr frm-txg
 	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
 COV_TB_RUNS := campaign zeroize
 
-# A lane receiver run of its own that starts two frames before the marker count wraps, so that the
-# lock unit measures a frame age across the wrap. Only the top-level bring-up reached that before.
-COV_LRX_RUNS := random.36.82.238
+# A lane cut late in the receiver's count of 240 frames, so that the relock measures lane ages
+# across its wrap. Only the top-level bring-up reached that point before.
+COV_LRX_RUNS := cut.36.82
+cov_args_lrx-cut.36.82 := +MODE=cut +SEED=36 +VALID=82 +CUT_FRAME=238
 
 COV_RUNS = $(addprefix tb-,$(COV_TB_RUNS)) $(COV_UNIT_RUNS)
 COV_DATS = $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(COV_RUNS)))

@@ -21,6 +21,7 @@ module tb_lrx;
   int valid_percent;
   int check_frames;
   int start_frame;
+  int cut_frame;
 
   // channel per physical lane (logical lane, skew in lane words, bit offset)
   int lane_logical[LANES];
@@ -620,7 +621,12 @@ module tb_lrx;
         @(posedge clk) inj_double <= 1'b0;
       end
       if (mode == "cut" || mode == "cutsame") begin
-        run_words(2 * LANE_WORDS);
+        // A cut late in the write position's frame count makes the relock measure lane ages
+        // across its wrap.
+        if (!$value$plusargs("CUT_FRAME=%d", cut_frame)) cut_frame = 0;
+        if (longint'(cut_frame) * LANE_WORDS > in_count + 2 * LANE_WORDS)
+          run_words(longint'(cut_frame) * LANE_WORDS - in_count);
+        else run_words(2 * LANE_WORDS);
         check_on   = 1'b0;
         cut_active = 1'b1;
         run_words($urandom_range(25 * LANE_WORDS, 5 * LANE_WORDS));
