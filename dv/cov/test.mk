@@ -52,10 +52,14 @@ COV_RUNS = $(addprefix tb-,$(COV_TB_RUNS)) $(COV_UNIT_RUNS)
 COV_DATS = $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(COV_RUNS)))
 
 # Make starts a job only when it meets the target in its walk over the goals, and it waits for a
-# free job slot before it walks on. With coverage beside the tests in one make, the runs go into a
-# make of their own that the top Makefile starts ahead of the tests, or the top-level bench and its
-# runs would start only after the last test.
+# free job slot before it walks on. With coverage beside the tests in one make, the longest chains,
+# the top-level and decoder benches with every run of theirs, go into a make of their own that the
+# top Makefile starts ahead of the tests, or they would start only after the last test. That make
+# walks nothing else, so it starts each run as soon as its bench is built.
 COV_APART := $(and $(filter coverage,$(MAKECMDGOALS)),$(filter test,$(MAKECMDGOALS)))
+COV_FIRST_BENCHES := tb fdec
+COV_FIRST_DATS = $(foreach run,$(COV_RUNS),$(if $(filter $(COV_FIRST_BENCHES),$(call \
+	cov_bench,$(run))),$(COV_BUILD)/dat/$(run).dat))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
 COV_XFAIL :=
@@ -127,12 +131,16 @@ $(COV_RUNTIME)/done: dv/cov/compile.mk dv/cov/kd_cov_runtime.sv $(COV_BUILD)/com
 	@$(call cov_runtime_settings,$(@D)) > $(@D)/settings
 	@touch $@
 
+# Both makes may build the model copy, so it is written under another name and renamed.
 $(COV_MODEL).so: $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c $(MODEL_DIR)/kd_model_fixed.c $(MODEL_HDR)
 	@mkdir -p $(@D)
-	@$(CC) $(MODEL_CFLAGS) -shared -o $@ $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c $(MODEL_DIR)/kd_model_fixed.c -lcrypto
+	@$(CC) $(MODEL_CFLAGS) -shared -o $@.$$$$ $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c \
+	  $(MODEL_DIR)/kd_model_fixed.c -lcrypto && mv $@.$$$$ $@
 
-# The top-level bench does not wait for the runtime, because its verilation alone takes longer.
-$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% $$(if $$(filter tb,$$*),,$(COV_RUNTIME)/done) | $(COV_MODEL).so
+# The first benches take the shared runtime only if it is there when they compile, because only
+# the other make builds it.
+$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% \
+	$$(if $$(filter $(COV_FIRST_BENCHES),$$*),,$(COV_RUNTIME)/done) | $(COV_MODEL).so
 	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
 	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
@@ -187,9 +195,10 @@ endef
 
 .PHONY: coverage-runs
 coverage-runs:
-	+@$(MAKE) --no-print-directory $(COV_DATS) $(addprefix $(COV_BUILD)/xfail/,$(COV_XFAIL))
+	+@$(MAKE) --no-print-directory $(COV_FIRST_DATS)
 
-coverage: $(if $(COV_APART),coverage-runs,$$(COV_DATS) $$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL)))
+coverage: $(if $(COV_APART),coverage-runs $$(filter-out $$(COV_FIRST_DATS),$$(COV_DATS)),$$(COV_DATS)) \
+	$$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL))
 	$(call cov_merge,$(COV_BUILD),$(COV_DATS))
 
 # the unit runs alone, for a quick reading while the top-level bench is built; never a sign-off
