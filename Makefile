@@ -39,7 +39,8 @@ lint:
 elab:
 	cd rtl && $(call SYN_LINT,$(TOP),kd_otne.f)
 
-test: $(TESTS) $(TESTS_XFAIL)
+# with coverage among the goals, its runs start first (dv/cov/test.mk)
+test: $(if $(COV_APART),coverage-runs) $(TESTS) $(TESTS_XFAIL)
 	@echo "all tests passed: $(TESTS)"
 
 clean:

@@ -5,11 +5,15 @@ COV_MIN := 90
 COV_OPT ?= -O1
 COV_TIMEOUT ?= 2400
 
+# Coverage links a copy of the model of its own, so that its runs can go in a make of their own
+# beside the tests, which build the other copy.
+COV_MODEL := $(COV_BUILD)/model/libkdmodel
+
 # Verilation and compilation are separate steps, so that every bench compiles under the
 # jobserver of the make that runs coverage and make -j bounds all compile jobs together.
 COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	--output-split 20000 --output-split-cfuncs 5000 -f dv/cov/verilator.f dv/cov/testbench.vlt \
-	-LDFLAGS $(abspath $(MODEL_LIB)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))
+	-LDFLAGS $(abspath $(COV_MODEL)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(COV_MODEL)))
 
 # testbenches: file list and top; tb is the top-level bench shared by every top-level run
 COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain lrx ltx ltx_lrx mgt ohp sec line_check
@@ -34,11 +38,28 @@ cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 # Runs are named bench-tag. The unit runs repeat the seeds and plusargs of their simulator runs.
 # The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
 # plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
-COV_UNIT_RUNS = aes-1 aes-2 fenc-1 fdec-1 fdec-limit fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
+COV_UNIT_RUNS = fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
 	ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
-	$(addprefix lrx-,$(LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
-COV_TB_RUNS := campaign bringup zeroize
-COV_RUNS = $(COV_UNIT_RUNS) $(addprefix tb-,$(COV_TB_RUNS))
+	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
+COV_TB_RUNS := campaign zeroize
+
+# A lane cut late in the receiver's count of 240 frames, so that the relock measures lane ages
+# across its wrap. Only the top-level bring-up reached that point before.
+COV_LRX_RUNS := cut.36.82
+cov_args_lrx-cut.36.82 := +MODE=cut +SEED=36 +VALID=82 +CUT_FRAME=238
+
+COV_RUNS = $(addprefix tb-,$(COV_TB_RUNS)) $(COV_UNIT_RUNS)
+COV_DATS = $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(COV_RUNS)))
+
+# Make starts a job only when it meets the target in its walk over the goals, and it waits for a
+# free job slot before it walks on. With coverage beside the tests in one make, the longest chains,
+# the top-level and decoder benches with every run of theirs, go into a make of their own that the
+# top Makefile starts ahead of the tests, or they would start only after the last test. That make
+# walks nothing else, so it starts each run as soon as its bench is built.
+COV_APART := $(and $(filter coverage,$(MAKECMDGOALS)),$(filter test,$(MAKECMDGOALS)))
+COV_FIRST_BENCHES := tb fdec
+COV_FIRST_DATS = $(foreach run,$(COV_RUNS),$(if $(filter $(COV_FIRST_BENCHES),$(call \
+	cov_bench,$(run))),$(COV_BUILD)/dat/$(run).dat))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
 COV_XFAIL :=
@@ -89,7 +110,37 @@ $(COV_BUILD)/command/%: FORCE
 	@echo '$(call cov_build_command,$*)' > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% | model-lib
+# Verilator's runtime library is the same for every bench, so it is compiled once, for an empty
+# bench with the same options, and copied into each bench ahead of its compile. A bench whose
+# runtime settings differ from the empty bench's compiles its own.
+COV_RUNTIME := $(COV_BUILD)/runtime
+cov_runtime_settings = grep -E '^VM_(C11|COVERAGE|SC|TIMING|TRACE[A-Z_]*|VPI) ' $(1)/*_classes.mk
+
+$(COV_BUILD)/command/runtime: FORCE
+	@mkdir -p $(@D)
+	@echo '$(COV_VERILATE)' > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(COV_RUNTIME)/done: dv/cov/compile.mk dv/cov/kd_cov_runtime.sv $(COV_BUILD)/command/runtime
+	@rm -rf $(@D)
+	@mkdir -p $(@D) $(COV_BUILD)/log
+	@$(COV_VERILATE) dv/cov/kd_cov_runtime.sv --top-module kd_cov_runtime -Mdir $(@D) \
+	  > $(COV_BUILD)/log/build_runtime.log 2>&1 || { echo "FAIL coverage runtime"; exit 1; }
+	@$(MAKE) --no-print-directory -C $(@D) -f Vkd_cov_runtime.mk -f $(CURDIR)/dv/cov/compile.mk \
+	  cov_runtime >> $(COV_BUILD)/log/build_runtime.log 2>&1 || { echo "FAIL coverage runtime"; exit 1; }
+	@$(call cov_runtime_settings,$(@D)) > $(@D)/settings
+	@touch $@
+
+# Both makes may build the model copy, so it is written under another name and renamed.
+$(COV_MODEL).so: $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c $(MODEL_DIR)/kd_model_fixed.c $(MODEL_HDR)
+	@mkdir -p $(@D)
+	@$(CC) $(MODEL_CFLAGS) -shared -o $@.$$$$ $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c \
+	  $(MODEL_DIR)/kd_model_fixed.c -lcrypto && mv $@.$$$$ $@
+
+# The first benches take the shared runtime only if it is there when they compile, because only
+# the other make builds it.
+$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% \
+	$$(if $$(filter $(COV_FIRST_BENCHES),$$*),,$(COV_RUNTIME)/done) | $(COV_MODEL).so
 	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
 	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
@@ -100,6 +151,8 @@ $(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% | model-lib
 	@sed 's/^[^:]*: *//' $(@D)/V$(call cov_top,$*)__ver.d | tr ' ' '\n' | grep . | sort -u > $(@D)/inputs
 	@{ echo "$@: $$(tr '\n' ' ' < $(@D)/inputs)"; sed 's/$$/:/' $(@D)/inputs; } > $(COV_BUILD)/dep/$*.d
 	@echo "compile $*"
+	@test -f $(COV_RUNTIME)/done && $(call cov_runtime_settings,$(@D)) | cmp -s - $(COV_RUNTIME)/settings && \
+	  cp $(COV_RUNTIME)/verilated*.o $(@D)/ || echo "compile $* with its own runtime"
 	@start=$$(date +%s); $(MAKE) --no-print-directory -C $(@D) -f V$(call cov_top,$*).mk \
 	  -f $(CURDIR)/dv/cov/compile.mk OPT_FAST=$(COV_OPT) sim >> $(COV_BUILD)/log/build_$*.log 2>&1 || \
 	  { grep -m 10 -i 'error' $(COV_BUILD)/log/build_$*.log; echo "FAIL coverage build $*"; exit 1; }; \
@@ -112,7 +165,7 @@ $(COV_BUILD)/run/%: FORCE
 	@echo '$(call cov_run,$(call cov_bench,$*),$*)' > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(MODEL_LIB).so $(COV_BUILD)/run/%
+$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(COV_MODEL).so $(COV_BUILD)/run/%
 	@mkdir -p $(@D) $(COV_BUILD)/log
 	@echo "coverage run $*"
 	@start=$$(date +%s); timeout $(COV_TIMEOUT) $(call cov_run,$<,$*) +verilator+coverage+file+$@.part \
@@ -140,8 +193,13 @@ define cov_merge
 	  $(1)/merged.dat > $(1)/report.txt; rc=$$?; cat $(1)/report.txt; exit $$rc
 endef
 
-coverage: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_RUNS))) $$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL))
-	$(call cov_merge,$(COV_BUILD),$(filter %.dat,$^))
+.PHONY: coverage-runs
+coverage-runs:
+	+@$(MAKE) --no-print-directory $(COV_FIRST_DATS)
+
+coverage: $(if $(COV_APART),coverage-runs $$(filter-out $$(COV_FIRST_DATS),$$(COV_DATS)),$$(COV_DATS)) \
+	$$(addprefix $(COV_BUILD)/xfail/,$$(COV_XFAIL))
+	$(call cov_merge,$(COV_BUILD),$(COV_DATS))
 
 # the unit runs alone, for a quick reading while the top-level bench is built; never a sign-off
 coverage-units: $$(addprefix $(COV_BUILD)/dat/,$$(addsuffix .dat,$$(COV_UNIT_RUNS)))
