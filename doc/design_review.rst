@@ -54,8 +54,9 @@ run that covers it.
    * - DR-6
      - The deskew buffers fell below the macro threshold and would have become 56,000 flops
      - Low
-     - Each lane buffer is a register-file macro behind the RAM wrapper
-     - ``test-ram-lrx``, ``make synth`` (20 deskew macros, outside CI)
+     - Each lane buffer sits in macros behind the RAM wrapper, since the RAM change two one-port macros
+       per lane (DR-12 to DR-14)
+     - ``test-ram-lrx``, ``make synth`` (40 deskew macros, outside CI)
    * - DR-7
      - A client MFAS jump backward reused counter blocks, and an early ``sof`` cut the line frame short
      - High
