@@ -38,9 +38,24 @@ cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 # Runs are named bench-tag. The unit runs repeat the seeds and plusargs of their simulator runs.
 # The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
 # plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
-COV_UNIT_RUNS = fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr frm-txg frm-rx frm_chain-1 ltx-1 \
-	ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
-	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS))
+COV_UNIT_RUNS = $(filter-out $(COV_UNIT_SKIP),fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr \
+	frm-txg frm-rx frm_chain-1 ltx-1 ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
+	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS)))
+
+# Unit runs that reach no line, branch, cover point or bin that the other runs miss. The merge of
+# all runs and the merge without these give the same report but for the hit counts (README.rst).
+# A new run is in make coverage until it is measured the same way.
+COV_UNIT_SKIP := aes-2 fdec-1 fec_chain-1 frm-rx frm-scr line_check-1 ltx_lrx-1 mgt-7 ohp-1 lrx-beyond.7.100 \
+	lrx-cut.10.100 lrx-cut.9.82 lrx-cutjoin.23.82 lrx-cutjoin.24.100 lrx-cutkeep.20.82 \
+	lrx-cutsame.17.82 lrx-cutsame.19.100.200 lrx-ecc.14.82 lrx-fas4.12.82 lrx-fas5.13.82 \
+	lrx-limit.4.82 lrx-prov.21.82 lrx-prov.22.100 lrx-random.1.82 lrx-random.18.82.210 \
+	lrx-random.2.82 lrx-random.3.100 lrx-reset.16.82 lrx-slip.11.82 lrx-slipback.25.82 \
+	lrx-slipback.26.100 lrx-slipfwd.27.82 lrx-zero.8.82 sec-basic sec-break sec-break_tag \
+	sec-ecc_both sec-ecc_rx sec-ecc_single sec-ecc_tx sec-empty_slot sec-fallback_late \
+	sec-forge_hunt sec-forge_switch sec-forge_sync sec-full sec-hdr_flag sec-jump sec-loss \
+	sec-nokey sec-overlap_switch sec-overlap_traffic sec-realign_end sec-reload sec-replay \
+	sec-reset sec-rxload sec-rxload_phase sec-rxload_start sec-secure_on sec-short_gap \
+	sec-stale_slot sec-switch
 COV_TB_RUNS := campaign zeroize
 
 # A lane cut late in the receiver's count of 240 frames, so that the relock measures lane ages
