@@ -49,6 +49,18 @@ module kd_tb_known #(
     end
   end
 
+  // progress in clk cycles, for comparing the speed of runs
+  longint progress_every = 0;
+  longint clk_seen = 0;
+
+  initial void'($value$plusargs("PROGRESS=%d", progress_every));
+
+  always @(posedge clk) begin
+    clk_seen <= clk_seen + 1;
+    if (progress_every > 0 && clk_seen % progress_every == 0)
+      $display("KD-PROGRESS clk cycle %0d", clk_seen);
+  end
+
   final
     $display(
         "KD-KNOWN control outputs checked on %0d clk and %0d pclk cycles, %0d unknown",

@@ -6,7 +6,7 @@ GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS := $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v))
 GL_THREADS ?= 2
 GL_SEED := 2
-GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2
+GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2 +PROGRESS=2000
 GL_MACRO_MODELS := $(shell grep '^dv/ram/' dv/gl/tb_gl.f)
 
 .PHONY: gl gl-loops
