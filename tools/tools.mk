@@ -9,13 +9,21 @@ PNR := laypnr
 
 SIM_FLAGS := --error-exit 1
 
+# Job count of the calling make, from its -jN (a bare -j counts as many), or SIM_JOBS set by the
+# caller. Under several jobs every run takes one simulation and one build thread, because the
+# cores are better spent on other runs. A run alone keeps the simulator's default, all cores.
+SIM_JOBS ?= $(patsubst -j%,%,$(or $(lastword $(filter -j%,$(MAKEFLAGS))),-j1))
+
+# kd_sim_share: thread arguments for a run with the given extra arguments, which may set their own
+kd_sim_share = $(if $(filter 1,$(SIM_JOBS)),,--build-threads 1 $(if $(findstring --threads,$(1)),,--threads 1))
+
 # kd_sim: file list, top, seed, extra arguments, log file.
 # Passes only when the simulator exits 0 and the testbench printed its
 # KD-PASS line, so a run that stops early never counts.
 define kd_sim
 	@mkdir -p $(dir $(5))
 	@echo "sim $(2) seed $(3) -> $(5)"
-	@$(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) -sv_lib $(MODEL_LIB) $(4) > $(5) 2>&1; \
+	@$(SIM) sim $(SIM_FLAGS) $(call kd_sim_share,$(4)) -f $(1) --top $(2) --seed $(3) -sv_lib $(MODEL_LIB) $(4) > $(5) 2>&1; \
 	  rc=$$?; tail -n 15 $(5); \
 	  if [ $$rc -ne 0 ]; then echo "FAIL $(2): simulator exit $$rc"; exit 1; fi; \
 	  if ! grep -q '^KD-PASS' $(5); then echo "FAIL $(2): no KD-PASS line"; exit 1; fi
@@ -24,7 +32,7 @@ endef
 # kd_sim_xfail: the same run for a listed known issue; reports, never fails
 define kd_sim_xfail
 	@mkdir -p $(dir $(5))
-	@$(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) -sv_lib $(MODEL_LIB) $(4) > $(5) 2>&1; \
+	@$(SIM) sim $(SIM_FLAGS) $(call kd_sim_share,$(4)) -f $(1) --top $(2) --seed $(3) -sv_lib $(MODEL_LIB) $(4) > $(5) 2>&1; \
 	  rc=$$?; if [ $$rc -eq 0 ] && grep -q '^KD-PASS' $(5); then echo "XPASS $(2) (listed as a known issue, now passes)"; \
 	  else echo "XFAIL $(2) (known issue, see README)"; fi
 endef
