@@ -13,6 +13,7 @@ PYTHON ?= python3
 
 TESTS :=
 TESTS_XFAIL :=
+TESTS_FIRST :=
 
 .PHONY: all lint test elab model clean model-lib
 all: lint elab test
@@ -39,8 +40,10 @@ lint:
 elab:
 	cd rtl && $(call SYN_LINT,$(TOP),kd_otne.f)
 
-# with coverage among the goals, its runs start first (dv/cov/test.mk)
-test: $(if $(COV_APART),coverage-runs) $(TESTS) $(TESTS_XFAIL)
+# Make starts prerequisites in the order given, so the long runs go first and the short ones fill
+# the cores at the end. With coverage among the goals, its runs start first (dv/cov/test.mk), then
+# the top-level tests (TESTS_FIRST, dv/tb/test.mk).
+test: $(if $(COV_APART),coverage-runs) $(TESTS_FIRST) $(TESTS) $(TESTS_XFAIL)
 	@echo "all tests passed: $(TESTS)"
 
 clean:

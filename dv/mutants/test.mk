@@ -5,9 +5,13 @@ MUTANT_OUT := $(abspath $(BUILD))/mutants
 MUTANT_IDS := $(shell tail -n +2 $(MUTANT_TABLE) | cut -f1)
 mutant_test = $(shell awk -F'\t' '$$1 == "$(1)" { print $$8 }' $(MUTANT_TABLE))
 
+# rows of the tests with the most runs first, so that no long row starts last
+MUTANT_LONG_TESTS := test-lrx
+MUTANT_FIRST := $(foreach id,$(MUTANT_IDS),$(if $(filter $(MUTANT_LONG_TESTS),$(call mutant_test,$(id))),$(id)))
+
 .PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS))
 
-mutants: $(addprefix mutant-,$(MUTANT_IDS))
+mutants: $(addprefix mutant-,$(MUTANT_FIRST) $(MUTANT_IDS))
 	@MUTANT_BUILD=$(MUTANT_OUT) bash dv/mutants/run.sh --collect
 
 # A row runs once its test has passed on the unchanged tree, because a kill means nothing when the

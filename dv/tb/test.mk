@@ -103,3 +103,9 @@ $(eval $(call kd_tb_hazard,test-tb-slip-series,dv/tb/tb.f,45,+TEST=slip-series))
 $(eval $(call kd_tb_hazard,test-tb-slip-series-full-valid,dv/tb/tb.f,46,+TEST=slip-series +LINE_ALWAYS_VALID))
 $(eval $(call kd_tb_hazard,test-ram-skew,dv/ram/tb_otne_macro.f,21,+TEST=skew))
 $(eval $(call kd_tb_hazard,test-ram-skew-full-valid,dv/ram/tb_otne_macro.f,44,+TEST=skew +LINE_ALWAYS_VALID))
+
+# A top-level run takes minutes where a unit run takes seconds, so the top Makefile starts every
+# top-level run ahead of the unit tests, the longest first, and no core is left with one at the end.
+TB_LONGEST := traffic campaign recovery-low recovery-high bringup rotation preset
+TESTS_FIRST += $(addprefix test-tb-,$(TB_LONGEST)) \
+	$(filter test-tb-% test-ram-otne test-ram-skew%,$(TESTS) $(TESTS_XFAIL))
