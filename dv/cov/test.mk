@@ -67,11 +67,12 @@ COV_RUNS = $(addprefix tb-,$(COV_TB_RUNS)) $(COV_UNIT_RUNS)
 COV_DATS = $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(COV_RUNS)))
 
 # Make starts a job only when it meets the target in its walk over the goals, and it waits for a
-# free job slot before it walks on. With coverage beside the tests in one make, the longest chains,
-# the top-level and decoder benches with every run of theirs, go into a make of their own that the
-# top Makefile starts ahead of the tests, or they would start only after the last test. That make
-# walks nothing else, so it starts each run as soon as its bench is built.
-COV_APART := $(and $(filter coverage,$(MAKECMDGOALS)),$(filter test,$(MAKECMDGOALS)))
+# free job slot before it walks on. The longest chains, the top-level and decoder benches with every
+# run of theirs, therefore go into a make of their own whenever coverage is a goal, or their
+# compiles would wait behind every unit bench, proof and test that the walk meets first. The top
+# Makefile starts that make ahead of the tests. It walks nothing else, so it starts each run as
+# soon as its bench is built.
+COV_APART := $(filter coverage,$(MAKECMDGOALS))
 COV_FIRST_BENCHES := tb fdec
 COV_FIRST_DATS = $(foreach run,$(COV_RUNS),$(if $(filter $(COV_FIRST_BENCHES),$(call \
 	cov_bench,$(run))),$(COV_BUILD)/dat/$(run).dat))
@@ -108,7 +109,7 @@ cov_run = stdbuf -oL $(1) +verilator+rand+reset+2 +verilator+seed+$(call cov_see
 
 .PHONY: coverage coverage-units coverage-build FORCE
 .SECONDEXPANSION:
-.PRECIOUS: $(COV_BUILD)/obj/%/sim $(COV_BUILD)/command/% $(COV_BUILD)/run/%
+.PRECIOUS: $(COV_BUILD)/obj/%/sim $(COV_BUILD)/obj/%/verilated
 
 coverage-build: $(addprefix $(COV_BUILD)/obj/,$(addsuffix /sim,$(COV_BENCHES)))
 
@@ -120,10 +121,12 @@ cov_build_command = $(COV_VERILATE) $(call cov_control,$(1)) -f $(cov_list_$(1))
 
 FORCE:
 
-$(COV_BUILD)/command/%: FORCE
-	@mkdir -p $(@D)
-	@echo '$(call cov_build_command,$*)' > $@.new
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+# A stamp holds the command that made a bench or run. It is compared while make reads the
+# prerequisites and written only after the step passed, so no bench waits a pass of the walk for a
+# stamp job and a step that stopped half way runs again.
+cov_same = $(and $(findstring @@$(1)@@,@@$(2)@@),$(findstring @@$(2)@@,@@$(1)@@))
+cov_stale = $(if $(call cov_same,$(file <$(1)),$(2)),,FORCE)
+cov_stamp = mkdir -p $(dir $(1)) && printf '%s\n' '$(2)' > $(1)
 
 # Verilator's runtime library is the same for every bench, so it is compiled once, for an empty
 # bench with the same options, and copied into each bench ahead of its compile. A bench whose
@@ -131,12 +134,8 @@ $(COV_BUILD)/command/%: FORCE
 COV_RUNTIME := $(COV_BUILD)/runtime
 cov_runtime_settings = grep -E '^VM_(C11|COVERAGE|SC|TIMING|TRACE[A-Z_]*|VPI) ' $(1)/*_classes.mk
 
-$(COV_BUILD)/command/runtime: FORCE
-	@mkdir -p $(@D)
-	@echo '$(COV_VERILATE)' > $@.new
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
-
-$(COV_RUNTIME)/done: dv/cov/compile.mk dv/cov/kd_cov_runtime.sv $(COV_BUILD)/command/runtime
+$(COV_RUNTIME)/done: dv/cov/compile.mk dv/cov/kd_cov_runtime.sv \
+	$$(call cov_stale,$(COV_BUILD)/command/runtime,$$(COV_VERILATE))
 	@rm -rf $(@D)
 	@mkdir -p $(@D) $(COV_BUILD)/log
 	@$(COV_VERILATE) dv/cov/kd_cov_runtime.sv --top-module kd_cov_runtime -Mdir $(@D) \
@@ -144,6 +143,7 @@ $(COV_RUNTIME)/done: dv/cov/compile.mk dv/cov/kd_cov_runtime.sv $(COV_BUILD)/com
 	@$(MAKE) --no-print-directory -C $(@D) -f Vkd_cov_runtime.mk -f $(CURDIR)/dv/cov/compile.mk \
 	  cov_runtime >> $(COV_BUILD)/log/build_runtime.log 2>&1 || { echo "FAIL coverage runtime"; exit 1; }
 	@$(call cov_runtime_settings,$(@D)) > $(@D)/settings
+	@$(call cov_stamp,$(COV_BUILD)/command/runtime,$(COV_VERILATE))
 	@touch $@
 
 # Both makes may build the model copy, so it is written under another name and renamed.
@@ -152,10 +152,8 @@ $(COV_MODEL).so: $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c $(MODEL_DIR)/kd_model_
 	@$(CC) $(MODEL_CFLAGS) -shared -o $@.$$$$ $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c \
 	  $(MODEL_DIR)/kd_model_fixed.c -lcrypto && mv $@.$$$$ $@
 
-# The first benches take the shared runtime only if it is there when they compile, because only
-# the other make builds it.
-$(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% \
-	$$(if $$(filter $(COV_FIRST_BENCHES),$$*),,$(COV_RUNTIME)/done) | $(COV_MODEL).so
+# Verilation needs nothing that another job makes, so it starts the first time the walk meets it.
+$(COV_BUILD)/obj/%/verilated: $$(call cov_stale,$(COV_BUILD)/command/$$*,$$(call cov_build_command,$$*))
 	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
 	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
@@ -165,6 +163,15 @@ $(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% \
 	  echo "verilated in $$(( $$(date +%s) - start )) s" >> $(COV_BUILD)/log/build_$*.log
 	@sed 's/^[^:]*: *//' $(@D)/V$(call cov_top,$*)__ver.d | tr ' ' '\n' | grep . | sort -u > $(@D)/inputs
 	@{ echo "$@: $$(tr '\n' ' ' < $(@D)/inputs)"; sed 's/$$/:/' $(@D)/inputs; } > $(COV_BUILD)/dep/$*.d
+	@$(call cov_stamp,$(COV_BUILD)/command/$*,$(call cov_build_command,$*))
+	@touch $@
+
+# The first benches take the shared runtime only if it is there when they compile, because only
+# the other make builds it. The objects go first, because their own rules do not see a change of
+# compile.mk.
+$(COV_BUILD)/obj/%/sim: $(COV_BUILD)/obj/%/verilated dv/cov/compile.mk \
+	$$(if $$(filter $(COV_FIRST_BENCHES),$$*),,$(COV_RUNTIME)/done) | $(COV_MODEL).so
+	@rm -f $(@D)/*.o $(@D)/*.gch $@
 	@echo "compile $*"
 	@test -f $(COV_RUNTIME)/done && $(call cov_runtime_settings,$(@D)) | cmp -s - $(COV_RUNTIME)/settings && \
 	  cp $(COV_RUNTIME)/verilated*.o $(@D)/ || echo "compile $* with its own runtime"
@@ -175,12 +182,8 @@ $(COV_BUILD)/obj/%/sim: dv/cov/compile.mk $(COV_BUILD)/command/% \
 
 # A run passes as in make test, by exit code 0 and a KD-PASS line, within COV_TIMEOUT seconds. It
 # is repeated when its bench or the model is rebuilt, or when its command changes.
-$(COV_BUILD)/run/%: FORCE
-	@mkdir -p $(@D)
-	@echo '$(call cov_run,$(call cov_bench,$*),$*)' > $@.new
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
-
-$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(COV_MODEL).so $(COV_BUILD)/run/%
+$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(COV_MODEL).so \
+	$$(call cov_stale,$(COV_BUILD)/run/$$*,$$(call cov_run,$$(call cov_bench,$$*),$$*))
 	@mkdir -p $(@D) $(COV_BUILD)/log
 	@echo "coverage run $*"
 	@start=$$(date +%s); timeout $(COV_TIMEOUT) $(call cov_run,$<,$*) +verilator+coverage+file+$@.part \
@@ -188,6 +191,7 @@ $(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(COV_MODEL)
 	  echo "ran in $$(( $$(date +%s) - start )) s, exit $$rc" >> $(COV_BUILD)/log/$*.log; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^KD-PASS' $(COV_BUILD)/log/$*.log; then \
 	    tail -n 5 $(COV_BUILD)/log/$*.log; echo "FAIL coverage run $* (exit $$rc)"; exit 1; fi
+	@$(call cov_stamp,$(COV_BUILD)/run/$*,$(call cov_run,$(call cov_bench,$*),$*))
 	@mv $@.part $@
 
 $(COV_BUILD)/xfail/%: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim
