@@ -12,7 +12,7 @@ COV_MODEL := $(COV_BUILD)/model/libkdmodel
 # Verilation and compilation are separate steps, so that every bench compiles under the
 # jobserver of the make that runs coverage and make -j bounds all compile jobs together.
 COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
-	--output-split 20000 --output-split-cfuncs 5000 -f dv/cov/verilator.f dv/cov/testbench.vlt \
+	--output-split 100000 --output-split-cfuncs 5000 -f dv/cov/verilator.f dv/cov/testbench.vlt \
 	-LDFLAGS $(abspath $(COV_MODEL)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(COV_MODEL)))
 
 # testbenches: file list and top; tb is the top-level bench shared by every top-level run
