@@ -335,18 +335,18 @@
   // otherwise the window is a few pclk cycles and the access under test would race the acknowledge.
   task automatic stop_clk();
     @(negedge tb_otne.clk);
-    force tb_otne.clk = 1'b0;
+    tb_otne.clk_hold = 1'b1;
   endtask
 
   task automatic start_clk();
-    release tb_otne.clk;
+    tb_otne.clk_hold = 1'b0;
   endtask
 
   // run clk for a few cycles, then let the synchronizers settle on the stopped datapath
   task automatic step_clk(input int cycles);
-    release tb_otne.clk;
+    tb_otne.clk_hold = 1'b0;
     repeat (cycles) @(negedge tb_otne.clk);
-    force tb_otne.clk = 1'b0;
+    tb_otne.clk_hold = 1'b1;
     repeat (4) @(posedge tb_otne.pclk);
   endtask
 

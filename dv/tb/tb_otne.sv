@@ -4,13 +4,16 @@ module tb_otne;
 
   // clocks: 425 MHz datapath, 100 MHz management, unrelated phases
   logic   clk = 0;
+  logic   clk_hold = 0;
   logic   pclk = 0;
   logic   rst_n = 1;
   logic   presetn = 1;
   longint cycle = 0;
 
-  // delays are in picoseconds, and no file sets a timescale, so all share the default unit
-  always #1176 clk = ~clk;
+  // Delays are in picoseconds, and no file sets a timescale, so all share the default unit.
+  // The register test stops clk through clk_hold, never by a force on clk: a force on the clock
+  // net, even in a task that never runs, made the gate-level run over a hundred times slower.
+  always #1176 if (!clk_hold) clk = ~clk;
   initial begin
     #3700;
     forever #5000 pclk = ~pclk;
