@@ -180,41 +180,6 @@ module tb_lrx;
   always @(posedge clk)
   if (rst_n && dut.u_lock.arb_state == dut.u_lock.ST_SETTLE && dut.u_lock.any_miss) settle_misses++;
 
-  // drive the line
-  task automatic drive(bit valid);
-    in_valid <= valid;
-    if (valid) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        logic [15:0] word;
-        if (prbs_mode) begin
-          word = prbs_step(lane);
-          if (lane == 7 && in_count == prbs_flip_at) word[4] = ~word[4];
-        end else if (cut_active || lane_cut[lane]) begin
-          word = $urandom;
-        end else begin
-          word = physical_word(lane, in_count);
-        end
-        in_data[16*lane+:16] <= word;
-      end
-      if (in_count < MAX_WORDS) cycle_at[in_count] = cycle;
-      in_count++;
-    end
-  endtask
-
-  // Back-to-back calls leave no gap, and idle ends a burst before a wait.
-  task automatic run_words(longint words);
-    longint target = in_count + words;
-    while (in_count < target) begin
-      @(posedge clk);
-      drive(($urandom % 100) < valid_percent);
-    end
-  endtask
-
-  task automatic idle();
-    @(posedge clk);
-    in_valid <= 1'b0;
-  endtask
-
   int errors;
   int reset_edges;
 
@@ -351,19 +316,6 @@ module tb_lrx;
     return frame * LANE_WORDS + 2 + lane_skew[lane] - start_pos;
   endfunction
 
-  // wait for words to leave aligned again
-  task automatic wait_output_aligned(int frames, output bit ok);
-    longint limit = in_count + longint'(frames) * LANE_WORDS;
-    ok = 1'b0;
-    while (in_count < limit) begin
-      run_words(1);
-      if (out_lalign) begin
-        ok = 1'b1;
-        break;
-      end
-    end
-  endtask
-
   // random channel
   task automatic random_channel(int skew_span, bit exact_span, bit bit_offsets);
     int order[LANES];
@@ -395,42 +347,96 @@ module tb_lrx;
     $display("channel%s", line);
   endtask
 
-  task automatic wait_aligned(int frames, output bit ok);
-    longint limit = in_count + longint'(frames) * LANE_WORDS;
-    ok = 1'b0;
-    while (in_count < limit) begin
-      run_words(1);
-      if (lane_align) begin
-        ok = 1'b1;
-        break;
+  // The driving tasks are methods of a class, because the coverage build copies a module task
+  // into every call, and the tests call them dozens of times.
+  class line_driver;
+    // drive the line
+    task drive(bit valid);
+      in_valid <= valid;
+      if (valid) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          logic [15:0] word;
+          if (prbs_mode) begin
+            word = prbs_step(lane);
+            if (lane == 7 && in_count == prbs_flip_at) word[4] = ~word[4];
+          end else if (cut_active || lane_cut[lane]) begin
+            word = $urandom;
+          end else begin
+            word = physical_word(lane, in_count);
+          end
+          in_data[16*lane+:16] <= word;
+        end
+        if (in_count < MAX_WORDS) cycle_at[in_count] = cycle;
+        in_count++;
       end
-    end
-  endtask
+    endtask
 
-  // Wait for the group to drop its alignment and take it again, or for every
-  // lane to relock in place while the group stays aligned.
-  task automatic wait_realigned(int frames, output bit ok);
-    longint limit = in_count + longint'(frames) * LANE_WORDS;
-    int slips_before = slips;
-    bit dropped = !lane_align;
-    ok = 1'b0;
-    while (in_count < limit) begin
-      run_words(1);
-      if (!lane_align) dropped = 1'b1;
-      if (lane_align && (dropped || slips - slips_before >= LANES)) begin
-        ok = 1'b1;
-        break;
+    // Back-to-back calls leave no gap, and idle ends a burst before a wait.
+    task run_words(longint words);
+      longint target = in_count + words;
+      while (in_count < target) begin
+        @(posedge clk);
+        drive(($urandom % 100) < valid_percent);
       end
-    end
-  endtask
+    endtask
 
-  task automatic restart_check();
-    idle();
-    repeat (20) @(posedge clk);
-    last_aligned_pos = -1;
-    checked_words = 0;
-    check_on = 1'b1;
-  endtask
+    task idle();
+      @(posedge clk);
+      in_valid <= 1'b0;
+    endtask
+
+    // wait for words to leave aligned again
+    task wait_output_aligned(int frames, output bit ok);
+      longint limit = in_count + longint'(frames) * LANE_WORDS;
+      ok = 1'b0;
+      while (in_count < limit) begin
+        run_words(1);
+        if (out_lalign) begin
+          ok = 1'b1;
+          break;
+        end
+      end
+    endtask
+
+    task wait_aligned(int frames, output bit ok);
+      longint limit = in_count + longint'(frames) * LANE_WORDS;
+      ok = 1'b0;
+      while (in_count < limit) begin
+        run_words(1);
+        if (lane_align) begin
+          ok = 1'b1;
+          break;
+        end
+      end
+    endtask
+
+    // Wait for the group to drop its alignment and take it again, or for every
+    // lane to relock in place while the group stays aligned.
+    task wait_realigned(int frames, output bit ok);
+      longint limit = in_count + longint'(frames) * LANE_WORDS;
+      int slips_before = slips;
+      bit dropped = !lane_align;
+      ok = 1'b0;
+      while (in_count < limit) begin
+        run_words(1);
+        if (!lane_align) dropped = 1'b1;
+        if (lane_align && (dropped || slips - slips_before >= LANES)) begin
+          ok = 1'b1;
+          break;
+        end
+      end
+    endtask
+
+    task restart_check();
+      idle();
+      repeat (20) @(posedge clk);
+      last_aligned_pos = -1;
+      checked_words = 0;
+      check_on = 1'b1;
+    endtask
+  endclass
+
+  line_driver stimulus = new();
 
   initial begin
     bit ok;
@@ -510,20 +516,20 @@ module tb_lrx;
 
     // Insertions before lane alignment wait for it, one word each.
     if (mode == "eccwait") begin
-      run_words(LANE_WORDS);
-      idle();
+      stimulus.run_words(LANE_WORDS);
+      stimulus.idle();
       @(posedge clk) inj_single <= 1'b1;
       @(posedge clk) inj_single <= 1'b0;
-      run_words(3 * LANE_WORDS);
-      idle();
+      stimulus.run_words(3 * LANE_WORDS);
+      stimulus.idle();
       @(posedge clk) inj_double <= 1'b1;
       @(posedge clk) inj_double <= 1'b0;
     end
 
     if (mode == "prbs") begin
       prbs_flip_at = 3000;
-      run_words(6000);
-      idle();
+      stimulus.run_words(6000);
+      stimulus.idle();
       repeat (20) @(posedge clk);
       for (int lane = 0; lane < LANES; lane++) begin
         if (prbs_errors[lane] != ((lane == 7) ? 3 : 0)) begin
@@ -532,8 +538,8 @@ module tb_lrx;
       end
       $display("PRBS errors on lane 7: %0d", prbs_errors[7]);
     end else if (mode == "beyond") begin
-      run_words(45 * LANE_WORDS);
-      idle();
+      stimulus.run_words(45 * LANE_WORDS);
+      stimulus.idle();
       repeat (50) @(posedge clk);
       if (ever_aligned) fail($sformatf("lane_align was set with skew %0d", SKEW_MAX + 1));
       if (ever_lalign)
@@ -559,9 +565,9 @@ module tb_lrx;
       lane_skew[late] = SKEW_MAX - 3;
       lane_skew[next] = 0;
       report_channel();
-      wait_aligned(23, ok);
+      stimulus.wait_aligned(23, ok);
       if (!ok) fail("no alignment within 23 frames");
-      run_words(LANE_WORDS);
+      stimulus.run_words(LANE_WORDS);
       check_on = 1'b0;
       lane_skew[late] += 3;
       late_due = lane_fas_due(late, in_count);
@@ -571,14 +577,14 @@ module tb_lrx;
       dropped = 1'b0;
       settled_at = -1;
       while (in_count < next_due - 6) begin
-        run_words(1);
+        stimulus.run_words(1);
         if (!lane_align) dropped = 1'b1;
       end
       lane_cut[next] = 1'b1;
-      run_words(8);
+      stimulus.run_words(8);
       lane_cut[next] = 1'b0;
       while (in_count < next_due + 3 * LANE_WORDS) begin
-        run_words(1);
+        stimulus.run_words(1);
         if (!lane_align) dropped = 1'b1;
         if (dropped && lane_align && settled_at < 0) settled_at = in_count;
       end
@@ -587,9 +593,9 @@ module tb_lrx;
       $display("aligned again %0d words after the spoiled FAS, %0d FAS misses in the settle window",
                settled_at - next_due, settle_misses);
       check_on = 1'b1;
-      restart_check();
-      run_words(check_frames * LANE_WORDS);
-      idle();
+      stimulus.restart_check();
+      stimulus.run_words(check_frames * LANE_WORDS);
+      stimulus.idle();
       repeat (60) @(posedge clk);
       if (checked_words < (check_frames - 1) * LANE_WORDS)
         fail($sformatf("only %0d aligned words checked", checked_words));
@@ -601,9 +607,9 @@ module tb_lrx;
       int expected_drops;
       bit marked;
       if (!$value$plusargs("SLIPS=%d", slip_total)) slip_total = 4;
-      wait_aligned(23, ok);
+      stimulus.wait_aligned(23, ok);
       if (!ok) fail("no alignment within 23 frames");
-      run_words(LANE_WORDS);
+      stimulus.run_words(LANE_WORDS);
 
       // The most delayed lane slips back one word and forward again in turn, each slip taken at
       // the lane's next FAS. Our own model of the rule says which slips realign the group: a slip
@@ -628,8 +634,8 @@ module tb_lrx;
         // one idle cycle well clear of both relocks
         idles_start = idle_cycles;
         if (mode == "slipsidle" && slip > 1) begin
-          run_words(LANE_WORDS);
-          idle();
+          stimulus.run_words(LANE_WORDS);
+          stimulus.idle();
         end
         drops_before = align_drops;
         skew_before = skew_errors;
@@ -639,11 +645,11 @@ module tb_lrx;
         slip_open = 1'b1;
         lane_skew[lane] += (slip % 2 == 1) ? 1 : -1;
         due = lane_fas_due(lane, in_count);
-        while (in_count < due - 200) run_words(1);
+        while (in_count < due - 200) stimulus.run_words(1);
         idles_clear = idle_cycles - idles_start;
-        while (in_count < due + READ_DELAY + 200) run_words(1);
+        while (in_count < due + READ_DELAY + 200) stimulus.run_words(1);
         slip_open = 1'b0;
-        while (in_count < due + 1500) run_words(1);
+        while (in_count < due + 1500) stimulus.run_words(1);
         idles_all = idle_cycles - idles_start;
         if (marked && idles_clear == 0 && idles_all != 0)
           fail($sformatf("slip %0d: idle cycles close to a relock make the rule ambiguous", slip));
@@ -666,8 +672,8 @@ module tb_lrx;
           fail($sformatf("slip %0d: %0d wrong bytes on lane %0d", slip, slip_bad_bytes, lane));
       end
       check_on = 1'b1;
-      run_words(check_frames * LANE_WORDS);
-      idle();
+      stimulus.run_words(check_frames * LANE_WORDS);
+      stimulus.idle();
       repeat (60) @(posedge clk);
       if (checked_words < (check_frames - 1) * LANE_WORDS)
         fail($sformatf("only %0d aligned words checked", checked_words));
@@ -691,46 +697,46 @@ module tb_lrx;
       // group is read before the alignment loss reaches the read side. It must never leave aligned,
       // and the group must realign with one skew error. The lane checker's own overflow assertion
       // is switched off for this run.
-      wait_aligned(23, ok);
+      stimulus.wait_aligned(23, ok);
       if (!ok) fail("no alignment within 23 frames");
-      run_words(2 * LANE_WORDS);
+      stimulus.run_words(2 * LANE_WORDS);
       $assertoff(0, dut.u_kd_lrx_sva.a_no_overflow);
       drops_before = align_drops;
       // the bit aligner gives a lane word one word after it arrives, so this drops lane word 7
       while ((start_pos + in_count - lane_skew[0]) % 8 != 0) begin
         @(posedge clk);
-        drive(1'b1);
+        stimulus.drive(1'b1);
       end
       repeat (3) begin
         @(posedge clk);
-        drive(1'b1);
+        stimulus.drive(1'b1);
       end
       @(negedge clk);
       if (!dut.u_deskew.g_lane[0].write_s2) fail("lane 0 does not write");
       force dut.u_deskew.g_lane[0].u_ram.wr_en = 1'b0;
       @(posedge clk);
-      drive(1'b1);
+      stimulus.drive(1'b1);
       @(negedge clk);
       release dut.u_deskew.g_lane[0].u_ram.wr_en;
       force dut.u_deskew.g_lane[0].u_ram.overflow = 1'b1;
       @(posedge clk);
-      drive(1'b1);
+      stimulus.drive(1'b1);
       @(negedge clk);
       release dut.u_deskew.g_lane[0].u_ram.overflow;
       $display("write of lane 0 dropped at input word %0d", in_count);
       dropped = 1'b0;
       for (int word = 0; word < 4; word++) begin
-        run_words(1);
+        stimulus.run_words(1);
         if (!lane_align) dropped = 1'b1;
       end
       if (!dropped) fail("alignment kept after an overflow");
-      wait_aligned(23, ok);
+      stimulus.wait_aligned(23, ok);
       if (!ok) fail("no realignment within 23 frames of the overflow");
       if (align_drops - drops_before != 1)
         fail($sformatf("alignment dropped %0d times", align_drops - drops_before));
       if (skew_errors != 1) fail($sformatf("%0d skew errors after one overflow", skew_errors));
-      run_words(check_frames * LANE_WORDS);
-      idle();
+      stimulus.run_words(check_frames * LANE_WORDS);
+      stimulus.idle();
       repeat (60) @(posedge clk);
       if (checked_words < (check_frames - 1) * LANE_WORDS)
         fail($sformatf("only %0d aligned words checked", checked_words));
@@ -740,45 +746,45 @@ module tb_lrx;
       int late;
       late = 0;
       for (int lane = 1; lane < LANES; lane++) if (lane_skew[lane] > lane_skew[late]) late = lane;
-      run_words(45 * LANE_WORDS);
+      stimulus.run_words(45 * LANE_WORDS);
       if (ever_aligned) fail($sformatf("lane_align was set with skew %0d", SKEW_MAX + 1));
       if (skew_errors != 1) fail($sformatf("%0d skew errors in one excursion", skew_errors));
 
       // back to the limit, then one word beyond it again
       lane_skew[late] -= 1;
       $display("lane %0d moves ahead by one word to a skew of %0d", late, SKEW_MAX);
-      wait_aligned(45, ok);
+      stimulus.wait_aligned(45, ok);
       if (!ok) fail("no alignment within 45 frames at the skew limit");
       if (skew_errors != 1)
         fail($sformatf("%0d skew errors after the first excursion", skew_errors));
-      run_words(2 * LANE_WORDS);
+      stimulus.run_words(2 * LANE_WORDS);
       // its words are wrong until its next FAS
       check_on = 1'b0;
       lane_skew[late] += 1;
       $display("lane %0d slips back by one word to a skew of %0d", late, SKEW_MAX + 1);
-      run_words(45 * LANE_WORDS);
-      idle();
+      stimulus.run_words(45 * LANE_WORDS);
+      stimulus.idle();
       repeat (50) @(posedge clk);
       if (lane_align) fail($sformatf("lane_align kept with skew %0d", SKEW_MAX + 1));
       if (skew_errors != 2) fail($sformatf("%0d skew errors in two excursions", skew_errors));
       $display("skew errors %0d over two excursions", skew_errors);
     end else begin
-      wait_aligned(23, ok);
+      stimulus.wait_aligned(23, ok);
       if (!ok) begin
         fail($sformatf("no alignment within 23 frames, lanes locked %b", lane_lock));
       end else begin
         $display("aligned after %0d lane words (%0d frames)", in_count, in_count / LANE_WORDS);
       end
       if (mode == "eccwait") begin
-        run_words(2 * LANE_WORDS);
+        stimulus.run_words(2 * LANE_WORDS);
       end
       if (mode == "ecc") begin
-        run_words(LANE_WORDS);
-        idle();
+        stimulus.run_words(LANE_WORDS);
+        stimulus.idle();
         @(posedge clk) inj_single <= 1'b1;
         @(posedge clk) inj_single <= 1'b0;
-        run_words(LANE_WORDS);
-        idle();
+        stimulus.run_words(LANE_WORDS);
+        stimulus.idle();
         @(posedge clk) inj_double <= 1'b1;
         @(posedge clk) inj_double <= 1'b0;
       end
@@ -787,11 +793,11 @@ module tb_lrx;
         // across its wrap.
         if (!$value$plusargs("CUT_FRAME=%d", cut_frame)) cut_frame = 0;
         if (longint'(cut_frame) * LANE_WORDS > in_count + 2 * LANE_WORDS)
-          run_words(longint'(cut_frame) * LANE_WORDS - in_count);
-        else run_words(2 * LANE_WORDS);
+          stimulus.run_words(longint'(cut_frame) * LANE_WORDS - in_count);
+        else stimulus.run_words(2 * LANE_WORDS);
         check_on   = 1'b0;
         cut_active = 1'b1;
-        run_words($urandom_range(25 * LANE_WORDS, 5 * LANE_WORDS));
+        stimulus.run_words($urandom_range(25 * LANE_WORDS, 5 * LANE_WORDS));
         if (mode == "cut") begin
           random_channel($urandom_range(SKEW_MAX, 0), 1'b0, 1'b1);
         end else begin
@@ -807,19 +813,19 @@ module tb_lrx;
         report_channel();
         cut_active   = 1'b0;
         return_count = in_count;
-        wait_realigned(21, ok);
+        stimulus.wait_realigned(21, ok);
         if (!ok) begin
           fail("no realignment within 21 frames of the return");
         end else begin
           $display("realigned %0d lane words after the return", in_count - return_count);
         end
-        restart_check();
+        stimulus.restart_check();
       end
       if (mode == "cutkeep" || mode == "prov") begin
         bit dropped;
         longint held;
         dropped = 1'b0;
-        run_words(LANE_WORDS);
+        stimulus.run_words(LANE_WORDS);
         check_on = 1'b0;
         cut_active = 1'b1;
 
@@ -828,7 +834,7 @@ module tb_lrx;
         held = next_fas_due(in_count) + PROV_GRACE + READ_DELAY;
         return_count = in_count + $urandom_range(25 * LANE_WORDS, 5 * LANE_WORDS);
         while (in_count < return_count) begin
-          run_words(1);
+          stimulus.run_words(1);
           if (!lane_align) dropped = 1'b1;
           if (mode == "prov" && in_count == held) begin
             last_aligned_pos = -1;
@@ -839,17 +845,17 @@ module tb_lrx;
         $display("lanes return unchanged after %0d lane words, aligned words held from %0d",
                  in_count, held);
         // the flywheel carries lanes that come back in place
-        wait_output_aligned(2, ok);
+        stimulus.wait_output_aligned(2, ok);
         if (!ok) fail("no aligned words within 2 frames of the return");
         if (dropped || !lane_align) fail("alignment lost over a cut with unchanged lanes");
         $display("words aligned again %0d lane words after the return", in_count - return_count);
-        restart_check();
+        stimulus.restart_check();
       end
       if (mode == "cutjoin") begin
-        run_words(2 * LANE_WORDS);
+        stimulus.run_words(2 * LANE_WORDS);
         check_on   = 1'b0;
         cut_active = 1'b1;
-        run_words($urandom_range(8 * LANE_WORDS, 3 * LANE_WORDS));
+        stimulus.run_words($urandom_range(8 * LANE_WORDS, 3 * LANE_WORDS));
 
         // Every lane comes back 20 words earlier. The lanes that missed their
         // FAS in the cut relock there in place, while a lane that has not
@@ -861,18 +867,18 @@ module tb_lrx;
         last_aligned_pos = -1;
         check_on = 1'b1;
         return_count = in_count;
-        wait_realigned(22, ok);
+        stimulus.wait_realigned(22, ok);
         if (!ok) begin
           fail("no realignment within 22 frames of the return");
         end else begin
           $display("realigned %0d lane words after the return", in_count - return_count);
         end
-        restart_check();
+        stimulus.restart_check();
       end
       if (mode == "jump") begin
         longint first_due;
         longint held;
-        run_words(LANE_WORDS);
+        stimulus.run_words(LANE_WORDS);
         check_on = 1'b0;
 
         // A gap in the line takes 20 words from every lane at once, a cut too
@@ -884,14 +890,14 @@ module tb_lrx;
         held = next_fas_due(first_due + 8) + PROV_GRACE + READ_DELAY;
         $display("every lane jumps 20 words at %0d, aligned words held from %0d", in_count, held);
         return_count = in_count;
-        while (in_count < held) run_words(1);
+        while (in_count < held) stimulus.run_words(1);
         last_aligned_pos = -1;
         check_on = 1'b1;
-        wait_output_aligned(22, ok);
+        stimulus.wait_output_aligned(22, ok);
         if (!ok) fail("no aligned words within 22 frames of the jump");
         if (!lane_align) fail("alignment lost on a jump inside the buffer");
         $display("words aligned again %0d lane words after the jump", in_count - return_count);
-        restart_check();
+        stimulus.restart_check();
       end
       if (mode == "slipback" || mode == "slipfwd") begin
         int lane;
@@ -899,7 +905,7 @@ module tb_lrx;
         longint slip_count;
         lane = 0;
         dropped = 1'b0;
-        run_words(LANE_WORDS);
+        stimulus.run_words(LANE_WORDS);
         hold_forbidden = 1'b1;
 
         // the most delayed lane slips back, or the most advanced one forward
@@ -914,11 +920,11 @@ module tb_lrx;
         $display("lane %0d slips %s by one word", lane, (mode == "slipback") ? "back" : "forward");
         slip_count = in_count;
         while (slips == 0 && in_count < slip_count + 21 * LANE_WORDS) begin
-          run_words(1);
+          stimulus.run_words(1);
           if (!lane_align) dropped = 1'b1;
         end
         return_count = in_count;
-        run_words(READ_DELAY + 60);
+        stimulus.run_words(READ_DELAY + 60);
         slip_open = 1'b0;
         if (slips != 1) fail($sformatf("%0d slips reported", slips));
         if (dropped || !lane_align) fail("alignment lost on a one-word slip");
@@ -936,7 +942,7 @@ module tb_lrx;
         bit dropped;
         lane = 0;
         dropped = 1'b0;
-        run_words(LANE_WORDS);
+        stimulus.run_words(LANE_WORDS);
         check_on = 1'b0;
 
         // the most delayed lane moves ahead, which keeps it inside the window
@@ -948,29 +954,29 @@ module tb_lrx;
         $display("lane %0d moves ahead by 3 words and 5 bits", lane);
         return_count = in_count;
         while (slips == 0 && in_count < return_count + 21 * LANE_WORDS) begin
-          run_words(1);
+          stimulus.run_words(1);
           if (!lane_align) dropped = 1'b1;
         end
         if (slips != 1) fail($sformatf("%0d slips reported", slips));
         if (dropped) fail("alignment lost on a slip inside the window");
         $display("relocked %0d lane words after the slip", in_count - return_count);
-        run_words(2 * LANE_WORDS);
-        restart_check();
+        stimulus.run_words(2 * LANE_WORDS);
+        stimulus.restart_check();
       end
       if (mode == "reset") begin
-        run_words(LANE_WORDS + $urandom_range(LANE_WORDS, 0));
+        stimulus.run_words(LANE_WORDS + $urandom_range(LANE_WORDS, 0));
         check_on = 1'b0;
         @(negedge clk) rst_n = 1'b0;
-        run_words($urandom_range(20, 3));
-        idle();
+        stimulus.run_words($urandom_range(20, 3));
+        stimulus.idle();
         @(negedge clk) rst_n = 1'b1;
         $display("reset in mid-traffic, released after %0d lane words", in_count);
         in_mark = in_count;
         out_mark = out_count;
         return_count = in_count;
-        wait_aligned(21, ok);
+        stimulus.wait_aligned(21, ok);
         if (!ok) fail("no alignment within 21 frames of the reset");
-        restart_check();
+        stimulus.restart_check();
       end
       if (mode == "fas4" || mode == "fas5") begin
         int lane;
@@ -984,7 +990,7 @@ module tb_lrx;
         $display("%0d bit errors in the FAS of frames %0d, %0d and %0d on lane %0d", fas_error_bits,
                  fas_error_first, fas_error_first + 20, fas_error_first + 40, lane);
         while (in_count < (fas_error_first + 42) * LANE_WORDS - start_pos) begin
-          run_words(1);
+          stimulus.run_words(1);
           if (!lane_lock[lane] || !lane_align) dropped = 1'b1;
         end
         if (mode == "fas4" && dropped) fail("lock lost with four bit errors in the FAS");
@@ -992,13 +998,13 @@ module tb_lrx;
           if (!dropped) fail("lock kept with five bit errors in three FAS");
           check_on = 1'b0;
           return_count = in_count;
-          wait_realigned(21, ok);
+          stimulus.wait_realigned(21, ok);
           if (!ok) fail("no realignment within 21 frames after the errored FAS");
-          restart_check();
+          stimulus.restart_check();
         end
       end
-      run_words(check_frames * LANE_WORDS);
-      idle();
+      stimulus.run_words(check_frames * LANE_WORDS);
+      stimulus.idle();
       repeat (60) @(posedge clk);
       if (checked_words < (check_frames - 1) * LANE_WORDS) begin
         fail($sformatf("only %0d aligned words checked", checked_words));
