@@ -9,7 +9,10 @@ cov_tb_code := $(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))%.o $(VM_PREFIX)_kd_tb_
 
 $(cov_tb_code): override OPT_FAST := -O0
 $(cov_tb_code): override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
-$(cov_tb_code): $(VK_PCH_H).slow.gch
+
+# A rule with a pattern for its target and no recipe adds no prerequisite, so the objects are named
+# here. Without this they can start before the header exists, and with one job they always do.
+$(filter $(cov_tb_code),$(VK_OBJS_FAST)): $(VK_PCH_H).slow.gch
 
 # the runtime objects alone, built once and shared by every bench
 cov_runtime: $(VK_GLOBAL_OBJS)
