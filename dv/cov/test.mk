@@ -73,12 +73,9 @@ COV_DATS = $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(COV_RUNS)))
 # Makefile starts that make ahead of the tests. It walks nothing else, so it starts each run as
 # soon as its bench is built.
 COV_APART := $(filter coverage,$(MAKECMDGOALS))
-COV_FIRST_BENCHES := tb fdec sec aes
-
-# the runs of over a minute, longest first, ahead of the other runs of the first benches
-COV_LONG_RUNS := tb-zeroize tb-campaign sec-overlap_idle aes-1
-COV_FIRST_DATS = $(foreach run,$(filter $(COV_RUNS),$(COV_LONG_RUNS)) $(filter-out $(COV_LONG_RUNS),$(COV_RUNS)),$(if \
-	$(filter $(COV_FIRST_BENCHES),$(call cov_bench,$(run))),$(COV_BUILD)/dat/$(run).dat))
+COV_FIRST_BENCHES := tb fdec
+COV_FIRST_DATS = $(foreach run,$(COV_RUNS),$(if $(filter $(COV_FIRST_BENCHES),$(call \
+	cov_bench,$(run))),$(COV_BUILD)/dat/$(run).dat))
 
 # runs that fail for a listed known issue: reported on every make coverage, kept out of the figure
 COV_XFAIL :=
