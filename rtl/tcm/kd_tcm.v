@@ -122,102 +122,199 @@ module kd_tcm (
   output wire [KD_TCM_LEVELS*KD_TCM_BEI_W-1:0] ev_bip;
   output wire [KD_TCM_LEVELS*KD_TCM_BEI_W-1:0] ev_bei;
 
-  // pass-through shell with the stage delays
-  reg                 tx_valid_s1;
-  reg                 tx_valid_s2;
-  reg [KD_WORD_W-1:0] tx_data_s1;
-  reg [KD_WORD_W-1:0] tx_data_s2;
-  reg [  KD_SB_W-1:0] tx_sb_s1;
-  reg [  KD_SB_W-1:0] tx_sb_s2;
-  reg                 rx_valid_s1;
-  reg                 rx_valid_s2;
-  reg [KD_WORD_W-1:0] rx_data_s1;
-  reg [KD_WORD_W-1:0] rx_data_s2;
-  reg [  KD_SB_W-1:0] rx_sb_s1;
-  reg [  KD_SB_W-1:0] rx_sb_s2;
+  localparam FIELD_W = 8 * KD_TCM_FIELD_BYTES;
+
+  // transmit stage
+  wire [KD_TCM_LEVELS*KD_TCM_BEI_W-1:0] tcm_bei_back;
+  wire [KD_TCM_LEVELS-1:0] tcm_bdi_back;
+  wire [KD_TCM_LEVELS-1:0] tcm_dm_loop;
+  wire [KD_TCM_LEVELS-1:0] tcm_dm_value;
+  wire [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] tcm_dm_mode;
+  wire tcm_tx_frame_start;
+  wire tcm_tx_dm_word;
+
+  kd_tcm_tx u_tx (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_tx_mode(cfg_tx_mode),
+      .cfg_dm_mode(cfg_dm_mode),
+      .inj_tcm_bip(inj_tcm_bip),
+      .in_valid   (tx_in_valid),
+      .in_data    (tx_in_data),
+      .in_sb      (tx_in_sb),
+      .out_valid  (tx_out_valid),
+      .out_data   (tx_out_data),
+      .out_sb     (tx_out_sb),
+      .tx_bip     (tx_bip),
+      .tti_valid  (tx_tti_valid),
+      .tti_mfas   (tx_tti_mfas),
+      .tti_bytes  (tx_tti_bytes),
+      .bei_back   (tcm_bei_back),
+      .bdi_back   (tcm_bdi_back),
+      .dm_loop    (tcm_dm_loop),
+      .dm_value   (tcm_dm_value),
+      .dm_mode    (tcm_dm_mode),
+      .frame_start(tcm_tx_frame_start),
+      .dm_word    (tcm_tx_dm_word)
+  );
+
+  // receive stage
+  wire [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] tcm_rx_mode;
+  wire [KD_TCM_LEVELS-1:0] tcm_ais_en;
+  wire [KD_TCM_LEVELS-1:0] tcm_bdi_en;
+  wire [KD_TCM_LEVELS-1:0] tcm_tim_act;
+  wire tcm_rx_dm_word;
+  wire tcm_rec_valid;
+  wire tcm_rec_qualified;
+  wire [KD_TCM_LEVELS*FIELD_W-1:0] tcm_rec_fields;
+  wire [7:0] tcm_rec_dm;
+  wire [7:0] tcm_rec_bip;
+  wire tcm_rec_bip_ok;
+  wire [7:0] tcm_rec_mfas;
+  wire [7:0] tcm_rec_sm_tti;
+  wire [7:0] tcm_rec_pm_tti;
+
+  kd_tcm_rx u_rx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_rx_mode  (cfg_rx_mode),
+      .cfg_ais_en   (cfg_ais_en),
+      .cfg_bdi_en   (cfg_bdi_en),
+      .cfg_tim_act  (cfg_tim_act),
+      .in_valid     (rx_in_valid),
+      .in_data      (rx_in_data),
+      .in_sb        (rx_in_sb),
+      .out_valid    (rx_out_valid),
+      .out_data     (rx_out_data),
+      .out_sb       (rx_out_sb),
+      .rx_bip       (rx_bip),
+      .rx_bip_ok    (rx_bip_ok),
+      .rx_mode      (tcm_rx_mode),
+      .ais_en       (tcm_ais_en),
+      .bdi_en       (tcm_bdi_en),
+      .tim_act      (tcm_tim_act),
+      .dm_word      (tcm_rx_dm_word),
+      .rec_valid    (tcm_rec_valid),
+      .rec_qualified(tcm_rec_qualified),
+      .rec_fields   (tcm_rec_fields),
+      .rec_dm       (tcm_rec_dm),
+      .rec_bip      (tcm_rec_bip),
+      .rec_bip_ok   (tcm_rec_bip_ok),
+      .rec_mfas     (tcm_rec_mfas),
+      .rec_sm_tti   (tcm_rec_sm_tti),
+      .rec_pm_tti   (tcm_rec_pm_tti)
+  );
+
+  // trail trace bytes of each qualified frame
+  reg                              tti_valid_q;
+  reg     [                   7:0] tti_mfas_q;
+  reg     [KD_TTI_RX_LAYERS*8-1:0] tti_bytes_q;
+  reg     [   KD_TCM_LEVELS*8-1:0] tcm_rec_tti;
+  integer                          level_idx;
+
+  always @* begin
+    for (level_idx = 0; level_idx < KD_TCM_LEVELS; level_idx = level_idx + 1) begin
+      tcm_rec_tti[(KD_TCM_LEVELS-1-level_idx)*8+:8] =
+          tcm_rec_fields[level_idx*FIELD_W+FIELD_W-1-8*KD_TCM_TTI_OFFSET-:8];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_valid_s1 <= 1'b0;
-      tx_valid_s2 <= 1'b0;
-      rx_valid_s1 <= 1'b0;
-      rx_valid_s2 <= 1'b0;
+      tti_valid_q <= 1'b0;
+      tti_mfas_q  <= 8'd0;
+      tti_bytes_q <= {KD_TTI_RX_LAYERS * 8{1'b0}};
     end else begin
-      tx_valid_s1 <= tx_in_valid;
-      tx_valid_s2 <= tx_valid_s1;
-      rx_valid_s1 <= rx_in_valid;
-      rx_valid_s2 <= rx_valid_s1;
+      tti_valid_q <= tcm_rec_valid && tcm_rec_qualified;
+      if (tcm_rec_valid && tcm_rec_qualified) begin
+        tti_mfas_q  <= tcm_rec_mfas;
+        tti_bytes_q <= {tcm_rec_sm_tti, tcm_rec_pm_tti, tcm_rec_tti};
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if (tx_in_valid) begin
-      tx_data_s1 <= tx_in_data;
-      tx_sb_s1   <= tx_in_sb;
+  assign rx_tti_valid = tti_valid_q;
+  assign rx_tti_mfas  = tti_mfas_q;
+  assign rx_tti_bytes = tti_bytes_q;
+
+  // levels
+  wire [KD_TCM_LEVELS-1:0] tcm_ais_req;
+  wire [KD_TCM_LEVELS-1:0] tcm_start;
+
+  genvar level;
+  generate
+    for (level = 0; level < KD_TCM_LEVELS; level = level + 1) begin : g_level
+      assign tcm_start[level] = dm_start && (dm_level == level + 1);
+
+      kd_tcm_lvl_rx u_lvl_rx (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .mode            (tcm_rx_mode[level*KD_TCM_MODE_W+:KD_TCM_MODE_W]),
+          .ais_en          (tcm_ais_en[level]),
+          .bdi_en          (tcm_bdi_en[level]),
+          .tim_act         (tcm_tim_act[level]),
+          .tim             (tim[level]),
+          .lof             (lof),
+          .lom             (lom),
+          .lane_align      (lane_align),
+          .rec_valid       (tcm_rec_valid),
+          .rec_qualified   (tcm_rec_qualified),
+          .rec_field_bip   (tcm_rec_fields[level*FIELD_W+FIELD_W-1-8*KD_TCM_BIP_OFFSET-:8]),
+          .rec_field_status(tcm_rec_fields[level*FIELD_W+FIELD_W-1-8*KD_TCM_STAT_OFFSET-:8]),
+          .rec_bip         (tcm_rec_bip),
+          .rec_bip_ok      (tcm_rec_bip_ok),
+          .st_ltc          (st_ltc[level]),
+          .st_ais          (st_ais[level]),
+          .st_lck          (st_lck[level]),
+          .st_oci          (st_oci[level]),
+          .st_iae          (st_iae[level]),
+          .st_biae         (st_biae[level]),
+          .st_bdi          (st_bdi[level]),
+          .st_tsf          (st_tsf[level]),
+          .ais_req         (tcm_ais_req[level]),
+          .bei_back        (tcm_bei_back[level*KD_TCM_BEI_W+:KD_TCM_BEI_W]),
+          .bdi_back        (tcm_bdi_back[level]),
+          .ev_bip          (ev_bip[level*KD_TCM_BEI_W+:KD_TCM_BEI_W]),
+          .ev_bei          (ev_bei[level*KD_TCM_BEI_W+:KD_TCM_BEI_W])
+      );
+
+      kd_tcm_dm u_dm (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dm_mode       (tcm_dm_mode[level*KD_TCM_MODE_W+:KD_TCM_MODE_W]),
+          .start         (tcm_start[level]),
+          .tx_frame_start(tcm_tx_frame_start),
+          .tx_dm_word    (tcm_tx_dm_word),
+          .rx_dm_word    (tcm_rx_dm_word),
+          .rec_valid     (tcm_rec_valid),
+          .rec_qualified (tcm_rec_qualified),
+          .rec_dm        (tcm_rec_dm[kd_tcm_dm_bit(level)]),
+          .lof           (lof),
+          .lom           (lom),
+          .lane_align    (lane_align),
+          .dm_value      (tcm_dm_value[level]),
+          .dm_loop       (tcm_dm_loop[level]),
+          .running       (st_dm_running[level]),
+          .done          (st_dm_done[level]),
+          .failed        (st_dm_failed[level]),
+          .result        (dm_result[level*KD_TCM_DM_W+:KD_TCM_DM_W]),
+          .ev_done       (ev_dm_done[level]),
+          .ev_failed     (ev_dm_failed[level])
+      );
     end
-    if (tx_valid_s1) begin
-      tx_data_s2 <= tx_data_s1;
-      tx_sb_s2   <= tx_sb_s1;
-    end
-    if (rx_in_valid) begin
-      rx_data_s1 <= rx_in_data;
-      rx_sb_s1   <= rx_in_sb;
-    end
-    if (rx_valid_s1) begin
-      rx_data_s2 <= rx_data_s1;
-      rx_sb_s2   <= rx_sb_s1;
+  endgenerate
+
+  // squelch request of the sinks
+  reg ais_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ais_req_q <= 1'b0;
+    end else begin
+      ais_req_q <= |tcm_ais_req;
     end
   end
 
-  assign tx_out_valid  = tx_valid_s2;
-  assign tx_out_data   = tx_data_s2;
-  assign tx_out_sb     = tx_sb_s2;
-  assign rx_out_valid  = rx_valid_s2;
-  assign rx_out_data   = rx_data_s2;
-  assign rx_out_sb     = rx_sb_s2;
-
-  assign rx_tti_valid  = 1'b0;
-  assign rx_tti_mfas   = 8'd0;
-  assign rx_tti_bytes  = {KD_TTI_RX_LAYERS * 8{1'b0}};
-  assign ais_req       = 1'b0;
-  assign st_ltc        = {KD_TCM_LEVELS{1'b0}};
-  assign st_ais        = {KD_TCM_LEVELS{1'b0}};
-  assign st_lck        = {KD_TCM_LEVELS{1'b0}};
-  assign st_oci        = {KD_TCM_LEVELS{1'b0}};
-  assign st_iae        = {KD_TCM_LEVELS{1'b0}};
-  assign st_biae       = {KD_TCM_LEVELS{1'b0}};
-  assign st_bdi        = {KD_TCM_LEVELS{1'b0}};
-  assign st_tsf        = {KD_TCM_LEVELS{1'b0}};
-  assign st_dm_running = {KD_TCM_LEVELS{1'b0}};
-  assign st_dm_done    = {KD_TCM_LEVELS{1'b0}};
-  assign st_dm_failed  = {KD_TCM_LEVELS{1'b0}};
-  assign dm_result     = {KD_TCM_LEVELS * KD_TCM_DM_W{1'b0}};
-  assign ev_dm_done    = {KD_TCM_LEVELS{1'b0}};
-  assign ev_dm_failed  = {KD_TCM_LEVELS{1'b0}};
-  assign ev_bip        = {KD_TCM_LEVELS * KD_TCM_BEI_W{1'b0}};
-  assign ev_bei        = {KD_TCM_LEVELS * KD_TCM_BEI_W{1'b0}};
-
-  wire unused_inputs = &{
-    1'b0,
-    cfg_tx_mode,
-    cfg_rx_mode,
-    cfg_dm_mode,
-    cfg_ais_en,
-    cfg_bdi_en,
-    cfg_tim_act,
-    dm_start,
-    dm_level,
-    inj_tcm_bip,
-    tx_bip,
-    tx_tti_valid,
-    tx_tti_mfas,
-    tx_tti_bytes,
-    rx_bip,
-    rx_bip_ok,
-    tim,
-    lof,
-    lom,
-    lane_align
-  };
+  assign ais_req = ais_req_q;
 
 endmodule
