@@ -4,7 +4,10 @@ module tb_mgt;
 
   localparam COUNTERS = 26;
   localparam PRBS_LANES = 20;
-  localparam ALL_COUNTERS = COUNTERS + PRBS_LANES;
+  localparam TCM_COUNTERS = 14;
+  localparam TCM_FIRST = COUNTERS + PRBS_LANES;
+  localparam ALL_COUNTERS = TCM_FIRST + TCM_COUNTERS;
+  localparam LEVELS = 6;
 
   // offsets and fields, typed in from the register map
   localparam [11:0] R_ID = 12'h000;
@@ -27,6 +30,18 @@ module tb_mgt;
   localparam [11:0] R_CNT0 = 12'h100;
   localparam [11:0] R_PRBS0 = 12'h180;
   localparam [11:0] R_VAL0 = 12'h1E0;
+  localparam [11:0] R_TCM_CTRL1 = 12'h200;
+  localparam [11:0] R_SM_TTI_CTRL = 12'h218;
+  localparam [11:0] R_PM_TTI_CTRL = 12'h21C;
+  localparam [11:0] R_TTI_ADDR = 12'h220;
+  localparam [11:0] R_TTI_WDATA = 12'h224;
+  localparam [11:0] R_TTI_RDATA = 12'h228;
+  localparam [11:0] R_TTI_STATUS = 12'h22C;
+  localparam [11:0] R_TCM_STATUS1 = 12'h230;
+  localparam [11:0] R_DM_RESULT1 = 12'h250;
+  localparam [11:0] R_TCM_ALARM = 12'h270;
+  localparam [11:0] R_TCM_IRQ_EN = 12'h274;
+  localparam [11:0] R_TCM_CNT0 = 12'h300;
 
   localparam [31:0] CMD_SNAPSHOT = 32'h1;
   localparam [31:0] CMD_SNAPSHOT_CLEAR = 32'h2;
@@ -34,6 +49,12 @@ module tb_mgt;
   localparam [31:0] CMD_ZEROIZE = 32'h8;
   localparam [31:0] CMD_DIR_RX = 32'h100;
   localparam [31:0] CMD_SLOT1 = 32'h200;
+  localparam [31:0] CMD_TTI_WRITE = 32'h10;
+  localparam [31:0] CMD_TTI_READ = 32'h20;
+  localparam [31:0] CMD_TTI_VALIDATE = 32'h40;
+  localparam [31:0] CMD_TTI_INVALIDATE = 32'h80;
+  localparam [31:0] CMD_DM_START = 32'h400;
+  localparam INJ_BITS = 19;
 
   localparam ST_CMD_BUSY = 20;
   localparam ST_CFG_BUSY = 21;
@@ -116,7 +137,7 @@ module tb_mgt;
   wire [255:0] key_ld_key;
   wire [ 63:0] key_ld_ctr;
   wire         zeroize;
-  wire [ 10:0] inj;
+  wire [INJ_BITS-1:0] inj;
   wire         dp_hold;
 
   reg  [ 19:0] st_lane_lock = '0;
@@ -125,6 +146,45 @@ module tb_mgt;
   reg  [ 63:0] val                [           4];
   reg  [  7:0] inc                [ALL_COUNTERS];
   reg  [ 17:0] ev_alarm = '0;
+  reg  [  1:0] ev_tti_ecc = '0;
+
+  // tandem connection side: configuration out, window, status and events in
+  wire [5:0] cfg_tcm_tx_mode;
+  wire [11:0] cfg_tcm_rx_mode;
+  wire [11:0] cfg_tcm_dm_mode;
+  wire [5:0] cfg_tcm_ais_en;
+  wire [5:0] cfg_tcm_bdi_en;
+  wire [5:0] cfg_tcm_tim_act;
+  wire cfg_sm_tim_act;
+  wire cfg_pm_tim_act;
+  wire [15:0] cfg_tim_mode;
+  wire dm_start;
+  wire [2:0] dm_level;
+  wire win_wr;
+  wire win_rd;
+  wire win_validate;
+  wire win_invalidate;
+  wire [1:0] win_table;
+  wire [2:0] win_layer;
+  wire [5:0] win_byte;
+  wire [7:0] win_wdata;
+  reg win_done = 1'b0;
+  reg [7:0] win_rdata = '0;
+  reg win_rvalid = 1'b0;
+  reg win_runcorr = 1'b0;
+  // TCM_STATUSk fields as the register shows them, TIM apart because it comes from the tables
+  reg [11:0] tcm_st[LEVELS];
+  reg [15:0] dm_result[LEVELS];
+  reg [7:0] tti_tim = '0;
+  reg [6:0] tti_tx_valid = '0;
+  reg [7:0] tti_exp_valid = '0;
+  reg [7:0] tti_rx_valid = '0;
+  reg [5:0] ev_dm_done = '0;
+  reg [5:0] ev_dm_failed = '0;
+  wire [5:0] st_tcm_field[12];
+  wire [95:0] dm_result_flat;
+  wire [23:0] tcm_bip_flat;
+  wire [23:0] tcm_bei_flat;
 
   // alarm event k also drives the counter of the same event
   wire [  7:0] inc_eff            [ALL_COUNTERS];
@@ -139,7 +199,20 @@ module tb_mgt;
                                       (gi == 18 && ev_alarm[10]) || (gi == 19 && ev_alarm[11]) ||
                                       (gi == 20 && ev_alarm[12]) || (gi == 21 && ev_alarm[13]) ||
                                       (gi == 22 && ev_alarm[14]) || (gi == 23 && ev_alarm[15]) ||
-                                      (gi == 24 && ev_alarm[16]) || (gi == 25 && ev_alarm[17]));
+                                      (gi == 24 && ev_alarm[16]) || (gi == 25 && ev_alarm[17]) ||
+                                      (gi == TCM_FIRST + 12 && ev_tti_ecc[0]) ||
+                                      (gi == TCM_FIRST + 13 && ev_tti_ecc[1]));
+    end
+  endgenerate
+
+  generate
+    for (gi = 0; gi < LEVELS; gi++) begin : g_tcm
+      for (genvar f = 0; f < 12; f++) begin : g_field
+        assign st_tcm_field[f][gi] = tcm_st[gi][f];
+      end
+      assign dm_result_flat[16*gi+:16] = dm_result[gi];
+      assign tcm_bip_flat[4*gi+:4] = inc_eff[TCM_FIRST+2*gi][3:0];
+      assign tcm_bei_flat[4*gi+:4] = inc_eff[TCM_FIRST+2*gi+1][3:0];
     end
   endgenerate
 
@@ -181,6 +254,15 @@ module tb_mgt;
       .cfg_lom_set        (cfg_lom_set),
       .cfg_lom_clr        (cfg_lom_clr),
       .cfg_mismatch_limit (cfg_mismatch_limit),
+      .cfg_tcm_tx_mode    (cfg_tcm_tx_mode),
+      .cfg_tcm_rx_mode    (cfg_tcm_rx_mode),
+      .cfg_tcm_dm_mode    (cfg_tcm_dm_mode),
+      .cfg_tcm_ais_en     (cfg_tcm_ais_en),
+      .cfg_tcm_bdi_en     (cfg_tcm_bdi_en),
+      .cfg_tcm_tim_act    (cfg_tcm_tim_act),
+      .cfg_sm_tim_act     (cfg_sm_tim_act),
+      .cfg_pm_tim_act     (cfg_pm_tim_act),
+      .cfg_tim_mode       (cfg_tim_mode),
       .dp_hold            (dp_hold),
       .key_ld_tx          (key_ld_tx),
       .key_ld_rx          (key_ld_rx),
@@ -199,6 +281,23 @@ module tb_mgt;
       .inj_stx_ecc_double (inj[8]),
       .inj_srx_ecc_single (inj[9]),
       .inj_srx_ecc_double (inj[10]),
+      .inj_tti_ecc_single (inj[11]),
+      .inj_tti_ecc_double (inj[12]),
+      .inj_tcm_bip        (inj[18:13]),
+      .dm_start           (dm_start),
+      .dm_level           (dm_level),
+      .win_wr             (win_wr),
+      .win_rd             (win_rd),
+      .win_validate       (win_validate),
+      .win_invalidate     (win_invalidate),
+      .win_table          (win_table),
+      .win_layer          (win_layer),
+      .win_byte           (win_byte),
+      .win_wdata          (win_wdata),
+      .win_done           (win_done),
+      .win_rdata          (win_rdata),
+      .win_rvalid         (win_rvalid),
+      .win_runcorr        (win_runcorr),
       .st_lane_lock       (st_lane_lock),
       .st_lane_align      (st_bits[0]),
       .st_oof             (st_bits[1]),
@@ -222,6 +321,22 @@ module tb_mgt;
       .val_tx_ctr1        (val[1]),
       .val_rx_floor0      (val[2]),
       .val_rx_floor1      (val[3]),
+      .st_tcm_ltc         (st_tcm_field[0]),
+      .st_tcm_ais         (st_tcm_field[1]),
+      .st_tcm_lck         (st_tcm_field[2]),
+      .st_tcm_oci         (st_tcm_field[3]),
+      .st_tcm_iae         (st_tcm_field[4]),
+      .st_tcm_biae        (st_tcm_field[5]),
+      .st_tcm_bdi         (st_tcm_field[6]),
+      .st_tcm_tsf         (st_tcm_field[8]),
+      .st_dm_running      (st_tcm_field[9]),
+      .st_dm_done         (st_tcm_field[10]),
+      .st_dm_failed       (st_tcm_field[11]),
+      .val_dm_result      (dm_result_flat),
+      .st_tti_tim         (tti_tim),
+      .st_tti_tx_valid    (tti_tx_valid),
+      .st_tti_exp_valid   (tti_exp_valid),
+      .st_tti_rx_valid    (tti_rx_valid),
       .ev_fec_corr        (inc_eff[0]),
       .ev_fec_uncorr      (inc_eff[1][3:0]),
       .ev_sm_bip          (inc_eff[2][3:0]),
@@ -248,7 +363,13 @@ module tb_mgt;
       .ev_stx_ecc_uncorr  (inc_eff[23][0]),
       .ev_srx_ecc_corr    (inc_eff[24][0]),
       .ev_srx_ecc_uncorr  (inc_eff[25][0]),
-      .ev_prbs_err        (prbs_flat)
+      .ev_prbs_err        (prbs_flat),
+      .ev_tcm_bip         (tcm_bip_flat),
+      .ev_tcm_bei         (tcm_bei_flat),
+      .ev_dm_done         (ev_dm_done),
+      .ev_dm_failed       (ev_dm_failed),
+      .ev_tti_ecc_corr    (inc_eff[TCM_FIRST+12][0]),
+      .ev_tti_ecc_uncorr  (inc_eff[TCM_FIRST+13][0])
   );
 
   int errors = 0;
@@ -274,6 +395,11 @@ module tb_mgt;
   // datapath copy of the configuration, as the last completed handoff left it
   logic [31:0] d_ctrl, d_lof, d_lom, d_mismatch, d_tx_aid, d_rx_aid;
 
+  // tandem connection registers, and the datapath copy of the ones in the configuration set
+  logic [31:0] m_tcm_ctrl[LEVELS], d_tcm_ctrl[LEVELS];
+  logic [31:0] m_sm_tti, m_pm_tti, d_sm_tti, d_pm_tti;
+  logic [31:0] m_tti_addr, m_tti_wdata, m_tti_rdata, m_tcm_alarm, m_tcm_irq_en;
+
   task automatic model_mg_reset();
     m_ctrl = 32'h4;
     m_lof = 32'h0A080A08;
@@ -286,6 +412,14 @@ module tb_mgt;
     m_load_ctr = 0;
     m_key = 0;
     m_key_staged = 0;
+    foreach (m_tcm_ctrl[k]) m_tcm_ctrl[k] = 0;
+    m_sm_tti = 0;
+    m_pm_tti = 0;
+    m_tti_addr = 0;
+    m_tti_wdata = 0;
+    m_tti_rdata = 0;
+    m_tcm_alarm = 0;
+    m_tcm_irq_en = 0;
   endtask
 
   task automatic model_dp_reset();
@@ -295,6 +429,9 @@ module tb_mgt;
     d_mismatch = 32'h3;
     d_tx_aid = 0;
     d_rx_aid = 0;
+    foreach (d_tcm_ctrl[k]) d_tcm_ctrl[k] = 0;
+    d_sm_tti = 0;
+    d_pm_tti = 0;
   endtask
 
   task automatic model_handoff();
@@ -304,6 +441,9 @@ module tb_mgt;
     d_mismatch = m_mismatch;
     d_tx_aid = m_tx_aid;
     d_rx_aid = m_rx_aid;
+    d_tcm_ctrl = m_tcm_ctrl;
+    d_sm_tti = m_sm_tti;
+    d_pm_tti = m_pm_tti;
   endtask
 
   task automatic check_cfg(input string when);
@@ -330,6 +470,27 @@ module tb_mgt;
           "%s: datapath LOF/LOM thresholds", when));
     check(cfg_mismatch_limit == d_mismatch[3:0], $sformatf("%s: datapath mismatch limit", when));
     check(cfg_tx_aid == d_tx_aid && cfg_rx_aid == d_rx_aid, $sformatf("%s: datapath AIDs", when));
+    for (int k = 0; k < LEVELS; k++) begin
+      logic [31:0] seen;
+      seen = {
+        18'd0,
+        cfg_tim_mode[2*k+4+:2],
+        1'b0,
+        cfg_tcm_tim_act[k],
+        cfg_tcm_bdi_en[k],
+        cfg_tcm_ais_en[k],
+        2'd0,
+        cfg_tcm_dm_mode[2*k+:2],
+        1'b0,
+        cfg_tcm_rx_mode[2*k+:2],
+        cfg_tcm_tx_mode[k]
+      };
+      check(seen == d_tcm_ctrl[k], $sformatf(
+            "%s: datapath TCM%0d fields %04x, expected %04x", when, k + 1, seen, d_tcm_ctrl[k]));
+    end
+    check({cfg_tim_mode[1:0], 1'b0, cfg_sm_tim_act} == d_sm_tti[13:10] &&
+              {cfg_tim_mode[3:2], 1'b0, cfg_pm_tim_act} == d_pm_tti[13:10],
+          $sformatf("%s: datapath SM and PM trail trace fields", when));
   endtask
 
   // APB master
@@ -408,6 +569,11 @@ module tb_mgt;
       R_TX_AID: m_tx_aid = data;
       R_RX_AID: m_rx_aid = data;
       R_IRQ_EN: m_irq_en = data & 32'hFFF_FFFF;
+      R_SM_TTI_CTRL: m_sm_tti = data & 32'h3400;
+      R_PM_TTI_CTRL: m_pm_tti = data & 32'h3400;
+      R_TTI_ADDR: m_tti_addr = data & 32'h373F;
+      R_TTI_WDATA: m_tti_wdata = data & 32'hFF;
+      R_TCM_IRQ_EN: m_tcm_irq_en = data & 32'h3FF_FFFF;
       R_LOAD_CTR_LO: m_load_ctr[31:0] = data;
       R_LOAD_CTR_HI: m_load_ctr[63:32] = data;
       default: ;
@@ -416,6 +582,8 @@ module tb_mgt;
       m_key[255-32*((addr-R_KEY0)/4)-:32] = data;
       m_key_staged[(addr-R_KEY0)/4] = 1'b1;
     end
+    if (addr >= R_TCM_CTRL1 && addr < R_TCM_CTRL1 + 4 * LEVELS)
+      m_tcm_ctrl[(addr-R_TCM_CTRL1)/4] = data & 32'h3737;
   endtask
 
   task automatic check_all_regs(input string when);
@@ -430,7 +598,15 @@ module tb_mgt;
     rd_check(R_LOAD_CTR_LO, m_load_ctr[31:0]);
     rd_check(R_LOAD_CTR_HI, m_load_ctr[63:32]);
     rd_check(R_IRQ_EN, m_irq_en);
-    rd_check(R_ALARM, m_alarm);
+    rd_check(R_ALARM, m_alarm | ((m_tcm_alarm != 0) << 28));
+    for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_CTRL1 + 4 * k, m_tcm_ctrl[k]);
+    rd_check(R_SM_TTI_CTRL, m_sm_tti);
+    rd_check(R_PM_TTI_CTRL, m_pm_tti);
+    rd_check(R_TTI_ADDR, m_tti_addr);
+    rd_check(R_TTI_WDATA, m_tti_wdata);
+    rd_check(R_TTI_RDATA, m_tti_rdata);
+    rd_check(R_TCM_ALARM, m_tcm_alarm);
+    rd_check(R_TCM_IRQ_EN, m_tcm_irq_en);
   endtask
 
   // datapath traffic and its record
@@ -444,18 +620,27 @@ module tb_mgt;
 
   // counters whose events also set alarms
   function automatic bit sets_alarm(input int k);
-    return (k >= 7 && k <= 10) || (k >= 12 && k <= 25);
+    return (k >= 7 && k <= 10) || (k >= 12 && k <= 25) || k >= TCM_FIRST + 12;
   endfunction
+
+  // the table error events set TCM_ALARM bits, so they run only where a test expects them
+  bit tti_ecc_traffic = 0;
 
   function automatic logic [7:0] inc_max(input int k);
     if (alarm_quiet && sets_alarm(k)) return 8'd0;
     if (k == 0) return 8'hFF;
     if (k < 6) return 8'd15;
     if (k < COUNTERS) return 8'd1;
-    return 8'd31;
+    if (k < TCM_FIRST) return 8'd31;
+    if (k < TCM_FIRST + 12) return 8'd8;
+    return tti_ecc_traffic ? 8'd1 : 8'd0;
   endfunction
 
   initial begin
+    for (int k = 0; k < LEVELS; k++) begin
+      tcm_st[k] = 0;
+      dm_result[k] = 0;
+    end
     for (int k = 0; k < ALL_COUNTERS; k++) begin
       inc[k] = 0;
       cum[k] = 0;
@@ -495,8 +680,8 @@ module tb_mgt;
   } load_t;
   load_t loads[$];
   int zeroizes = 0;
-  int inj_pulses[11];
-  logic [10:0] inj_last = 0;
+  int inj_pulses[INJ_BITS];
+  logic [INJ_BITS-1:0] inj_last = 0;
   logic prev_tx = 0, prev_rx = 0;
   logic [255:0] prev_key;
   logic [63:0] prev_ctr;
@@ -535,7 +720,7 @@ module tb_mgt;
       prev_ctr  = key_ld_ctr;
       prev_slot = key_ld_slot;
       if (zeroize) zeroizes++;
-      for (int b = 0; b < 11; b++) inj_pulses[b] += inj[b];
+      for (int b = 0; b < INJ_BITS; b++) inj_pulses[b] += inj[b];
       if (inj != 0) inj_last = inj;
     end
 
@@ -567,6 +752,10 @@ module tb_mgt;
     for (int k = 0; k < PRBS_LANES; k++) begin
       rd(R_PRBS0 + 4 * k, bank[COUNTERS+k], err);
       check(!err, "PRBS counter read refused");
+    end
+    for (int k = 0; k < TCM_COUNTERS; k++) begin
+      rd(R_TCM_CNT0 + 4 * k, bank[TCM_FIRST+k], err);
+      check(!err, "tandem connection counter read refused");
     end
     for (int v = 0; v < 4; v++) begin
       rd(R_VAL0 + 8 * v, lo, err);
@@ -602,6 +791,336 @@ module tb_mgt;
       check(vrow >= 0 && vrow - row >= 0 && vrow - row <= 3, $sformatf(
             "%s: 64-bit values not from the snapshot cycle (%0d, %0d)", what, row, vrow));
     end
+  endtask
+
+  // trail trace window: a responder in place of the tables, with its own answer time
+  typedef struct {
+    int op;
+    logic [1:0] table_sel;
+    logic [2:0] layer;
+    logic [5:0] byte_sel;
+    logic [7:0] wdata;
+  } win_op_t;
+  win_op_t win_ops[$];
+  int win_delay_max = 4;
+  logic [9:0] win_answer;
+  int dm_starts = 0;
+  logic [2:0] dm_start_level;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && dm_start) begin
+        dm_starts++;
+        dm_start_level = dm_level;
+      end
+      if (rst_n && (win_wr || win_rd || win_validate || win_invalidate)) begin
+        win_op_t o;
+        int delay;
+        check($onehot({win_wr, win_rd, win_validate, win_invalidate}), "window pulses together");
+        o.op = win_wr ? 0 : win_rd ? 1 : win_validate ? 2 : 3;
+        o.table_sel = win_table;
+        o.layer = win_layer;
+        o.byte_sel = win_byte;
+        o.wdata = win_wdata;
+        win_ops.push_back(o);
+        delay = $urandom_range(0, win_delay_max);
+        repeat (delay) @(posedge clk);
+        #0.1;
+        win_answer = $urandom();
+        win_done = 1'b1;
+        {win_runcorr, win_rvalid, win_rdata} = win_answer;
+        @(posedge clk);
+        #0.1;
+        win_done = 1'b0;
+        {win_runcorr, win_rvalid, win_rdata} = ~win_answer;
+      end
+    end
+  end
+
+  // a window command, with its expected acceptance, and the access it must give
+  task automatic window_cmd(input logic [31:0] cmd, input bit exp_err, input string what);
+    int n = win_ops.size();
+    int op = cmd[4] ? 0 : cmd[5] ? 1 : cmd[6] ? 2 : 3;
+    wr(R_CMD, cmd, exp_err);
+    wait_idle(what);
+    if (exp_err) begin
+      check(win_ops.size() == n, $sformatf("%s: refused command reached the window", what));
+      return;
+    end
+    check(win_ops.size() == n + 1, $sformatf("%s: %0d window accesses", what, win_ops.size() - n));
+    if (win_ops.size() != n + 1) return;
+    check(win_ops[n].op == op && win_ops[n].table_sel == m_tti_addr[13:12] &&
+              win_ops[n].layer == m_tti_addr[10:8] && win_ops[n].byte_sel == m_tti_addr[5:0] &&
+              win_ops[n].wdata == m_tti_wdata[7:0],
+          $sformatf("%s: window access %0d %0d/%0d/%0d %02x", what, win_ops[n].op,
+                    win_ops[n].table_sel, win_ops[n].layer, win_ops[n].byte_sel, win_ops[n].wdata));
+    if (op == 1) m_tti_rdata = win_answer;
+    rd_check(R_TTI_RDATA, m_tti_rdata);
+  endtask
+
+  task automatic test_window();
+    logic [31:0] s;
+    bit err;
+    int polls;
+    // every command on legal entries of each table, answered at once or late
+    for (int pass = 0; pass < 24; pass++) begin
+      logic [1:0] table_sel = pass % 3;
+      logic [2:0] layer = $urandom();
+      logic [5:0] byte_sel = $urandom();
+      if (table_sel == 0 && layer == 1) layer = 2;
+      if (table_sel == 1) byte_sel[5] = 1'b0;
+      win_delay_max = (pass % 2) ? 60 : 3;
+      wr_cfg(R_TTI_ADDR, {$urandom() & 32'hFFFF_C8C0} | {table_sel, 1'b0, layer, 2'b00, byte_sel});
+      wr_cfg(R_TTI_WDATA, $urandom());
+      window_cmd(CMD_TTI_READ, 0, "window read");
+      if (table_sel != 2) begin
+        window_cmd(CMD_TTI_WRITE, 0, "window write");
+        window_cmd(CMD_TTI_VALIDATE, 0, "window validate");
+        window_cmd(CMD_TTI_INVALIDATE, 0, "window invalidate");
+      end
+    end
+
+    // a slow read keeps CMD_BUSY, refuses a second command and leaves TTI_RDATA alone until done
+    win_delay_max = 150;
+    wr_cfg(R_TTI_ADDR, 32'h0000_1705);
+    wr(R_CMD, CMD_TTI_READ);
+    // TTI_RDATA is read ahead of STATUS, so a busy STATUS proves that the data read was the old one
+    polls = 0;
+    do begin
+      logic [31:0] data;
+      rd(R_TTI_RDATA, data, err);
+      rd(R_STATUS, s, err);
+      if (s[ST_CMD_BUSY]) begin
+        check(data == m_tti_rdata, $sformatf("TTI_RDATA %03x changed while the read was busy", data));
+        polls++;
+      end
+    end while (s[ST_CMD_BUSY] && polls < 100);
+    check(polls > 3, $sformatf("slow window read busy for %0d polls only", polls));
+    m_tti_rdata = win_answer;
+    rd_check(R_TTI_RDATA, m_tti_rdata);
+    wr(R_CMD, CMD_TTI_READ);
+    wr(R_CMD, CMD_SNAPSHOT, 1);
+    wr(R_INJECT, 32'h1, 1);
+    wait_idle("read behind a slow read");
+    m_tti_rdata = win_answer;
+    rd_check(R_TTI_RDATA, m_tti_rdata);
+    win_delay_max = 4;
+
+    // entries that do not exist, tables that take no writes, and more than one command bit
+    wr_cfg(R_TTI_ADDR, 32'h0000_3000);
+    window_cmd(CMD_TTI_READ, 1, "table 3");
+    wr_cfg(R_TTI_ADDR, 32'h0000_0100);
+    window_cmd(CMD_TTI_READ, 1, "transmit PM layer");
+    window_cmd(CMD_TTI_WRITE, 1, "transmit PM layer");
+    wr_cfg(R_TTI_ADDR, 32'h0000_1020);
+    window_cmd(CMD_TTI_READ, 1, "expected byte 32");
+    wr_cfg(R_TTI_ADDR, 32'h0000_2100);
+    window_cmd(CMD_TTI_WRITE, 1, "write of the accepted table");
+    window_cmd(CMD_TTI_VALIDATE, 1, "validate of the accepted table");
+    window_cmd(CMD_TTI_INVALIDATE, 1, "invalidate of the accepted table");
+    window_cmd(CMD_TTI_READ, 0, "read of the accepted PM layer");
+    wr_cfg(R_TTI_ADDR, 32'h0000_213F);
+    window_cmd(CMD_TTI_READ, 0, "read of accepted byte 63");
+    window_cmd(CMD_TTI_READ | CMD_TTI_WRITE, 1, "two window bits");
+    window_cmd(CMD_TTI_READ | CMD_SNAPSHOT, 1, "window and snapshot bits");
+    check_all_regs("after the window");
+  endtask
+
+  // delay measurement start: only a level in originate mode that is not measuring
+  task automatic start_cmd(input int level, input bit exp_err, input string what);
+    int n = dm_starts;
+    wr(R_CMD, CMD_DM_START | (level << 12), exp_err);
+    wait_idle(what);
+    check(dm_starts == n + (exp_err ? 0 : 1), $sformatf("%s: %0d start pulses", what,
+                                                       dm_starts - n));
+    if (!exp_err && dm_starts == n + 1)
+      check(dm_start_level == level, $sformatf("%s: start of level %0d", what, dm_start_level));
+  endtask
+
+  task automatic test_dm_start();
+    for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, 32'h0000_0010 * ((k + 1) % 2));
+    wait_idle("loopback and pass modes");
+    model_handoff();
+    for (int level = 0; level < 8; level++) start_cmd(level, 1, "start outside originate mode");
+
+    // levels 2, 4 and 6 originate
+    for (int k = 1; k < LEVELS; k += 2) wr_cfg(R_TCM_CTRL1 + 4 * k, 32'h0000_0021);
+    wait_idle("originate mode");
+    model_handoff();
+    check_cfg("originate mode");
+    start_cmd(0, 1, "start of level 0");
+    start_cmd(7, 1, "start of level 7");
+    for (int level = 1; level <= LEVELS; level++)
+      start_cmd(level, level % 2, $sformatf("start of level %0d", level));
+    check(cfg_tcm_dm_mode == 12'b10_01_10_01_10_01, "datapath DM modes");
+
+    // a running measurement refuses a start of its own level only
+    tcm_st[3][9] = 1'b1;
+    repeat (4) @(posedge pclk);
+    start_cmd(4, 1, "start of a running level");
+    start_cmd(2, 0, "start beside a running level");
+    tcm_st[3][9] = 1'b0;
+    repeat (4) @(posedge pclk);
+    start_cmd(4, 0, "start after the measurement ended");
+
+    // a start behind a mode change waits until the change has reached the datapath
+    wr_cfg(R_TCM_CTRL1, 32'h0000_0020);
+    wr(R_CMD, CMD_DM_START | (1 << 12), 1);
+    wait_idle("mode change");
+    model_handoff();
+    start_cmd(1, 0, "start after the mode change");
+    wr_cfg(R_TCM_CTRL1, 32'h0000_0000);
+    start_cmd(1, 1, "start while leaving originate mode");
+    wait_idle("mode change");
+    model_handoff();
+    start_cmd(1, 1, "start after leaving originate mode");
+    check_cfg("after the start tests");
+  endtask
+
+  function automatic logic [31:0] tcm_status_expected(input int k);
+    return {20'd0, tcm_st[k][11:8], tti_tim[k+2], tcm_st[k][6:0]};
+  endfunction
+
+  task automatic check_tcm_status(input string when);
+    for (int k = 0; k < LEVELS; k++) begin
+      rd_check(R_TCM_STATUS1 + 4 * k, tcm_status_expected(k));
+      rd_check(R_DM_RESULT1 + 4 * k, tcm_st[k][10] ? {16'd0, dm_result[k]} : 32'd0);
+    end
+    rd_check(R_TTI_STATUS, {tti_tim, tti_rx_valid, tti_exp_valid, 1'b0, tti_tx_valid});
+  endtask
+
+  // every level's defects set its own TCM_ALARM bits
+  function automatic logic [25:0] tcm_defects();
+    logic [25:0] d = 0;
+    for (int k = 0; k < LEVELS; k++) begin
+      d[4*k]   = tcm_st[k][8];
+      d[4*k+1] = tcm_st[k][6];
+    end
+    return d;
+  endfunction
+
+  task automatic test_tcm_status();
+    for (int pass = 0; pass < 8; pass++) begin
+      for (int k = 0; k < LEVELS; k++) begin
+        tcm_st[k] = $urandom();
+        dm_result[k] = $urandom();
+      end
+      {tti_tim, tti_rx_valid, tti_exp_valid, tti_tx_valid} = {$urandom(), $urandom()};
+      m_tcm_alarm |= tcm_defects();
+      repeat (5) @(posedge pclk);
+      check_tcm_status("random status");
+      rd_check(R_TCM_ALARM, m_tcm_alarm);
+    end
+
+    // a result that changes while DONE is set stays hidden until the synchronizer has settled
+    for (int k = 0; k < LEVELS; k++) tcm_st[k] = 0;
+    repeat (5) @(posedge pclk);
+    check_tcm_status("cleared status");
+    @(negedge clk);
+    tcm_st[2][10] = 1'b1;
+    dm_result[2] = 16'hBEEF;
+    repeat (5) @(posedge pclk);
+    rd_check(R_DM_RESULT1 + 8, 32'h0000_BEEF);
+    rd_check(R_TCM_STATUS1 + 8, 32'h0000_0400);
+    tcm_st[2][10] = 1'b0;
+    tti_tim = 0;
+    {tti_rx_valid, tti_exp_valid, tti_tx_valid} = 0;
+    repeat (5) @(posedge pclk);
+    check_tcm_status("cleared status");
+    wr(R_TCM_ALARM, 32'hFFFF_FFFF);
+    m_tcm_alarm = 0;
+    rd_check(R_TCM_ALARM, 0);
+    rd_check(R_ALARM, m_alarm);
+  endtask
+
+  task automatic pulse_tcm_event(input int bit_index);
+    @(negedge clk);
+    if (bit_index == 24 || bit_index == 25) ev_tti_ecc[bit_index-24] = 1'b1;
+    else if (bit_index % 4 == 2) ev_dm_done[bit_index/4] = 1'b1;
+    else ev_dm_failed[bit_index/4] = 1'b1;
+    @(negedge clk);
+    ev_tti_ecc = 0;
+    ev_dm_done = 0;
+    ev_dm_failed = 0;
+  endtask
+
+  task automatic test_tcm_alarms();
+    logic [31:0] d;
+    bit err;
+    wr(R_ALARM, 32'hFFF_FFFF);
+    m_alarm = 0;
+    wr(R_TCM_ALARM, 32'h3FF_FFFF);
+    m_tcm_alarm = 0;
+    wr_cfg(R_IRQ_EN, 0);
+    wr_cfg(R_TCM_IRQ_EN, 0);
+    check_all_regs("before the tandem connection alarms");
+
+    // each event sets its own bit, ALARM bit 28 shows any of them, and the enable makes irq
+    for (int k = 0; k < LEVELS; k++) begin
+      for (int e = 2; e < 4; e++) begin
+        int b = 4 * k + e;
+        pulse_tcm_event(b);
+        repeat (12) @(posedge pclk);
+        m_tcm_alarm[b] = 1'b1;
+        rd_check(R_TCM_ALARM, m_tcm_alarm);
+        rd_check(R_ALARM, 32'h1000_0000);
+        check(irq == 1'b0, "irq from a disabled tandem connection alarm");
+        wr_cfg(R_TCM_IRQ_EN, 32'h1 << b);
+        repeat (2) @(posedge pclk);
+        check(irq == 1'b1, $sformatf("irq low with TCM_ALARM bit %0d enabled", b));
+        wr(R_ALARM, 32'h1000_0000);
+        rd_check(R_ALARM, 32'h1000_0000);
+        wr(R_TCM_ALARM, 32'h1 << b);
+        m_tcm_alarm[b] = 1'b0;
+        rd_check(R_TCM_ALARM, 0);
+        rd_check(R_ALARM, 0);
+        repeat (2) @(posedge pclk);
+        check(irq == 1'b0, "irq high after the tandem connection clear");
+        wr_cfg(R_TCM_IRQ_EN, 0);
+      end
+    end
+    for (int b = 24; b < 26; b++) begin
+      pulse_tcm_event(b);
+      repeat (12) @(posedge pclk);
+      m_tcm_alarm[b] = 1'b1;
+      rd_check(R_TCM_ALARM, m_tcm_alarm);
+      wr(R_TCM_ALARM, 32'h1 << b);
+      m_tcm_alarm[b] = 1'b0;
+      rd_check(R_TCM_ALARM, 0);
+    end
+
+    // bit 28 of IRQ_EN does not exist, so only TCM_IRQ_EN enables these alarms
+    wr_cfg(R_IRQ_EN, 32'h1000_0000);
+    rd_check(R_IRQ_EN, 0);
+    pulse_tcm_event(25);
+    repeat (12) @(posedge pclk);
+    m_tcm_alarm[25] = 1'b1;
+    check(irq == 1'b0, "irq from ALARM bit 28 alone");
+    wr(R_TCM_ALARM, 32'h1 << 25);
+    m_tcm_alarm[25] = 1'b0;
+
+    // a level's trail signal fail and BDI hold their bits for as long as they last
+    tcm_st[4][8] = 1'b1;
+    tcm_st[5][6] = 1'b1;
+    wr_cfg(R_TCM_IRQ_EN, 32'h1 << 21);
+    repeat (5) @(posedge pclk);
+    m_tcm_alarm[16] = 1'b1;
+    m_tcm_alarm[21] = 1'b1;
+    wr(R_TCM_ALARM, 32'h3FF_FFFF);
+    rd_check(R_TCM_ALARM, m_tcm_alarm);
+    check(irq == 1'b1, "irq low during BDI of level 6");
+    tcm_st[4][8] = 1'b0;
+    tcm_st[5][6] = 1'b0;
+    repeat (5) @(posedge pclk);
+    wr(R_TCM_ALARM, 32'h3FF_FFFF);
+    m_tcm_alarm = 0;
+    rd_check(R_TCM_ALARM, 0);
+    repeat (2) @(posedge pclk);
+    check(irq == 1'b0, "irq high after BDI of level 6 ended and was cleared");
+    wr_cfg(R_TCM_IRQ_EN, 0);
+    wr_cfg(R_IRQ_EN, 0);
+    check_all_regs("after the tandem connection alarms");
   endtask
 
   // scenarios
@@ -641,6 +1160,12 @@ module tb_mgt;
       wr_cfg(R_LOAD_CTR_LO, $urandom());
       wr_cfg(R_LOAD_CTR_HI, $urandom());
       wr_cfg(R_IRQ_EN, 0);
+      for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, $urandom());
+      wr_cfg(R_SM_TTI_CTRL, $urandom());
+      wr_cfg(R_PM_TTI_CTRL, $urandom());
+      wr_cfg(R_TTI_ADDR, $urandom());
+      wr_cfg(R_TTI_WDATA, $urandom());
+      wr_cfg(R_TCM_IRQ_EN, 0);
       check_all_regs("walk");
       wait_idle("configuration");
       model_handoff();
@@ -672,7 +1197,12 @@ module tb_mgt;
     wr(12'h02C, 1, 1);
     wr(12'h088, 1, 1);
     wr(12'h158, 1, 1);
-    wr(12'h200, 1, 1);
+    wr(12'h278, 1, 1);
+    wr(12'h248, 1, 1);
+    wr(12'h338, 1, 1);
+    rd_check(12'h278, 0, 1);
+    rd_check(12'h338, 0, 1);
+    rd_check(12'h2FC, 0, 1);
     wr(12'hFFC, 1, 1);
     rd_check(12'h008, 0, 1);
     rd_check(12'h1D0, 0, 1);
@@ -697,7 +1227,12 @@ module tb_mgt;
     wr(R_CMD, 32'h0, 1);
     wr(R_CMD, CMD_SNAPSHOT | CMD_ZEROIZE, 1);
     wr(R_INJECT, 32'h0, 1);
-    wr(R_INJECT, 32'hFFFF_F800, 1);
+    wr(R_INJECT, 32'hFFF8_0000, 1);
+    wr(R_TTI_RDATA, 1, 1);
+    wr(R_TTI_STATUS, 1, 1);
+    wr(R_TCM_STATUS1 + 8, 1, 1);
+    wr(R_DM_RESULT1 + 20, 1, 1);
+    wr(R_TCM_CNT0 + 12, 1, 1);
     check_all_regs("after refusals");
   endtask
 
@@ -802,14 +1337,14 @@ module tb_mgt;
           "empty active transmit slot not loaded");
 
     // error insertion, all requested lines in one cycle
-    for (int b = 0; b < 11; b++) inj_pulses[b] = 0;
-    wr(R_INJECT, 32'h555);
+    for (int b = 0; b < INJ_BITS; b++) inj_pulses[b] = 0;
+    wr(R_INJECT, 32'h5_5555);
     wait_idle("inject");
-    wr(R_INJECT, 32'h2AA);
+    wr(R_INJECT, 32'h2_AAAA);
     wait_idle("inject");
-    for (int b = 0; b < 11; b++)
+    for (int b = 0; b < INJ_BITS; b++)
       check(inj_pulses[b] == 1, $sformatf("injection line %0d pulsed %0d times", b, inj_pulses[b]));
-    check(inj_last == 11'h2AA, "injection lines not pulsed together");
+    check(inj_last == 19'h2_AAAA, "injection lines not pulsed together");
   endtask
 
   // A load of the transmit slot switched away from is refused while that slot's own in-use bit
@@ -866,6 +1401,7 @@ module tb_mgt;
     logic [31:0] d;
     bit err;
     traffic = 1;
+    tti_ecc_traffic = 1;
     repeat (50) @(posedge clk);
 
     // atomic snapshot with every counter moving
@@ -883,7 +1419,10 @@ module tb_mgt;
     repeat (100) @(posedge clk);
     snapshot(CMD_SNAPSHOT, base1, row, "snapshot after clear");
     traffic = 0;
+    tti_ecc_traffic = 0;
     repeat (20) @(posedge clk);
+    repeat (12) @(posedge pclk);
+    wr(R_TCM_ALARM, 32'h3FF_FFFF);
   endtask
 
   task automatic test_saturation();
@@ -1343,6 +1882,10 @@ module tb_mgt;
     test_registers();
     test_keys();
     test_drain();
+    test_window();
+    test_dm_start();
+    test_tcm_status();
+    test_tcm_alarms();
     test_snapshots();
     test_saturation();
     test_alarms();

@@ -21,10 +21,24 @@ localparam [11:0] KD_REG_LANE_LOCK = 12'h074;
 localparam [11:0] KD_REG_ALARM = 12'h080;
 localparam [11:0] KD_REG_IRQ_EN = 12'h084;
 
+// tandem connections and trail trace
+localparam [11:0] KD_REG_TCM_CTRL_BASE = 12'h200;
+localparam [11:0] KD_REG_SM_TTI_CTRL = 12'h218;
+localparam [11:0] KD_REG_PM_TTI_CTRL = 12'h21C;
+localparam [11:0] KD_REG_TTI_ADDR = 12'h220;
+localparam [11:0] KD_REG_TTI_WDATA = 12'h224;
+localparam [11:0] KD_REG_TTI_RDATA = 12'h228;
+localparam [11:0] KD_REG_TTI_STATUS = 12'h22C;
+localparam [11:0] KD_REG_TCM_STATUS_BASE = 12'h230;
+localparam [11:0] KD_REG_DM_RESULT_BASE = 12'h250;
+localparam [11:0] KD_REG_TCM_ALARM = 12'h270;
+localparam [11:0] KD_REG_TCM_IRQ_EN = 12'h274;
+
 // snapshot bank: event counters, PRBS counters, 64-bit values
 localparam [11:0] KD_REG_CNT_BASE = 12'h100;
 localparam [11:0] KD_REG_PRBS_BASE = 12'h180;
 localparam [11:0] KD_REG_VAL_BASE = 12'h1E0;
+localparam [11:0] KD_REG_TCM_CNT_BASE = 12'h300;
 
 // fixed and reset values
 localparam [31:0] KD_ID_VALUE = 32'h4B44_4F54;
@@ -49,8 +63,15 @@ localparam KD_CMD_SNAPSHOT = 0;
 localparam KD_CMD_SNAPSHOT_CLEAR = 1;
 localparam KD_CMD_KEY_LOAD = 2;
 localparam KD_CMD_ZEROIZE = 3;
+localparam KD_CMD_TTI_WRITE = 4;
+localparam KD_CMD_TTI_READ = 5;
+localparam KD_CMD_TTI_VALIDATE = 6;
+localparam KD_CMD_TTI_INVALIDATE = 7;
 localparam KD_CMD_KEY_DIR = 8;
 localparam KD_CMD_KEY_SLOT = 9;
+localparam KD_CMD_DM_START = 10;
+localparam KD_CMD_DM_LEVEL = 12;
+localparam KD_CMD_DM_LEVEL_W = 3;
 
 // INJECT fields
 localparam KD_INJ_SM_BIP = 0;
@@ -64,7 +85,10 @@ localparam KD_INJ_STX_ECC_SINGLE = 7;
 localparam KD_INJ_STX_ECC_DOUBLE = 8;
 localparam KD_INJ_SRX_ECC_SINGLE = 9;
 localparam KD_INJ_SRX_ECC_DOUBLE = 10;
-localparam KD_INJ_W = 11;
+localparam KD_INJ_TTI_ECC_SINGLE = 11;
+localparam KD_INJ_TTI_ECC_DOUBLE = 12;
+localparam KD_INJ_TCM_BIP = 13;
+localparam KD_INJ_W = 19;
 
 // STATUS fields
 localparam KD_ST_LANE_ALIGN = 0;
@@ -120,9 +144,71 @@ localparam KD_AL_STX_ECC_SINGLE = 24;
 localparam KD_AL_STX_ECC_DOUBLE = 25;
 localparam KD_AL_SRX_ECC_SINGLE = 26;
 localparam KD_AL_SRX_ECC_DOUBLE = 27;
+localparam KD_AL_TCM = 28;
 localparam KD_AL_DEFECTS = 10;
 localparam KD_AL_EVENTS = 18;
 localparam KD_AL_W = 28;
+
+// tandem connection levels and trail trace layers (0 SM, 1 PM, 2 to 7 TCM1 to TCM6)
+localparam KD_MGT_LEVELS = 6;
+localparam KD_MGT_LAYERS = 8;
+localparam KD_MGT_TX_LAYERS = 7;
+
+// TCM_CTRLk, SM_TTI_CTRL and PM_TTI_CTRL fields
+localparam KD_TCM_CTRL_TX_MODE = 0;
+localparam KD_TCM_CTRL_RX_MODE = 1;
+localparam KD_TCM_CTRL_DM_MODE = 4;
+localparam KD_TCM_CTRL_AIS_EN = 8;
+localparam KD_TCM_CTRL_BDI_EN = 9;
+localparam KD_TCM_CTRL_TIM_ACT = 10;
+localparam KD_TCM_CTRL_TIM_MODE = 12;
+localparam KD_TCM_CTRL_W = 14;
+localparam [31:0] KD_TCM_CTRL_MASK = 32'h0000_3737;
+localparam [31:0] KD_TTI_CTRL_MASK = 32'h0000_3400;
+localparam [1:0] KD_TCM_CTRL_DM_ORIGINATE = 2'd2;
+
+// TTI_ADDR, TTI_WDATA and TTI_RDATA fields
+localparam KD_TTI_ADDR_BYTE = 0;
+localparam KD_TTI_ADDR_LAYER = 8;
+localparam KD_TTI_ADDR_TABLE = 12;
+localparam [31:0] KD_TTI_ADDR_MASK = 32'h0000_373F;
+localparam [1:0] KD_TTI_ADDR_TABLE_TX = 2'd0;
+localparam [1:0] KD_TTI_ADDR_TABLE_EXP = 2'd1;
+localparam [1:0] KD_TTI_ADDR_TABLE_ACC = 2'd2;
+localparam KD_TTI_RDATA_VALID = 8;
+localparam KD_TTI_RDATA_UNCORR = 9;
+
+// TTI_STATUS fields
+localparam KD_TTI_ST_TX_VALID = 0;
+localparam KD_TTI_ST_EXP_VALID = 8;
+localparam KD_TTI_ST_RX_VALID = 16;
+localparam KD_TTI_ST_TIM = 24;
+
+// TCM_STATUSk fields
+localparam KD_TCM_ST_LTC = 0;
+localparam KD_TCM_ST_AIS = 1;
+localparam KD_TCM_ST_LCK = 2;
+localparam KD_TCM_ST_OCI = 3;
+localparam KD_TCM_ST_IAE = 4;
+localparam KD_TCM_ST_BIAE = 5;
+localparam KD_TCM_ST_BDI = 6;
+localparam KD_TCM_ST_TIM = 7;
+localparam KD_TCM_ST_TSF = 8;
+localparam KD_TCM_ST_DM_RUNNING = 9;
+localparam KD_TCM_ST_DM_DONE = 10;
+localparam KD_TCM_ST_DM_FAILED = 11;
+localparam KD_TCM_ST_W = 12;
+localparam KD_DM_RESULT_W = 16;
+
+// TCM_ALARM and TCM_IRQ_EN: four bits per level from bit 4(k-1), then the table errors
+localparam KD_TAL_TSF = 0;
+localparam KD_TAL_BDI = 1;
+localparam KD_TAL_DM_DONE = 2;
+localparam KD_TAL_DM_FAILED = 3;
+localparam KD_TAL_PER_LEVEL = 4;
+localparam KD_TAL_TTI_ECC_SINGLE = 24;
+localparam KD_TAL_TTI_ECC_DOUBLE = 25;
+localparam KD_TAL_W = 26;
 
 // event counter index, offset = KD_REG_CNT_BASE + 4 * index
 localparam KD_CNT_FEC_CORR = 0;
@@ -152,6 +238,14 @@ localparam KD_CNT_STX_ECC_UNCORR = 23;
 localparam KD_CNT_SRX_ECC_CORR = 24;
 localparam KD_CNT_SRX_ECC_UNCORR = 25;
 localparam KD_CNT_NUM = 26;
+
+// tandem connection counters, offset = KD_REG_TCM_CNT_BASE + 4 * index:
+// near-end BIP-8 of level k at 2(k-1), far-end BEI at 2(k-1)+1, then the table errors
+localparam KD_TCNT_BIP = 0;
+localparam KD_TCNT_BEI = 1;
+localparam KD_TCNT_TTI_ECC_CORR = 12;
+localparam KD_TCNT_TTI_ECC_UNCORR = 13;
+localparam KD_TCNT_NUM = 14;
 localparam KD_CNT_W = 32;
 
 // 64-bit values, offset = KD_REG_VAL_BASE + 8 * index (low word first)
@@ -166,12 +260,26 @@ localparam KD_OP_SNAP_CLEAR = 1;
 localparam KD_OP_LOAD_TX = 2;
 localparam KD_OP_LOAD_RX = 3;
 localparam KD_OP_ZEROIZE = 4;
-localparam KD_OP_W = 5;
+localparam KD_OP_TTI_WRITE = 5;
+localparam KD_OP_TTI_READ = 6;
+localparam KD_OP_TTI_VALIDATE = 7;
+localparam KD_OP_TTI_INVALIDATE = 8;
+localparam KD_OP_DM_START = 9;
+localparam KD_OP_W = 10;
+localparam KD_ARG_WDATA = 0;
+localparam KD_ARG_BYTE = 8;
+localparam KD_ARG_LAYER = 14;
+localparam KD_ARG_TABLE = 17;
+localparam KD_ARG_DM_LEVEL = 19;
+localparam KD_ARG_W = 22;
 localparam KD_XFER_RX_AID = 0;
 localparam KD_XFER_TX_AID = 32;
 localparam KD_XFER_MISMATCH = 64;
 localparam KD_XFER_LOM = 68;
 localparam KD_XFER_LOF = 100;
 localparam KD_XFER_CTRL = 132;
-localparam KD_XFER_W = 141;
+localparam KD_XFER_TCM = 141;
+localparam KD_XFER_SM_TTI = 225;
+localparam KD_XFER_PM_TTI = 228;
+localparam KD_XFER_W = 231;
 /* verilator lint_on UNUSEDPARAM */

@@ -33,6 +33,15 @@ module kd_mgt (
     cfg_lom_set,
     cfg_lom_clr,
     cfg_mismatch_limit,
+    cfg_tcm_tx_mode,
+    cfg_tcm_rx_mode,
+    cfg_tcm_dm_mode,
+    cfg_tcm_ais_en,
+    cfg_tcm_bdi_en,
+    cfg_tcm_tim_act,
+    cfg_sm_tim_act,
+    cfg_pm_tim_act,
+    cfg_tim_mode,
     dp_hold,
     key_ld_tx,
     key_ld_rx,
@@ -51,6 +60,23 @@ module kd_mgt (
     inj_stx_ecc_double,
     inj_srx_ecc_single,
     inj_srx_ecc_double,
+    inj_tti_ecc_single,
+    inj_tti_ecc_double,
+    inj_tcm_bip,
+    dm_start,
+    dm_level,
+    win_wr,
+    win_rd,
+    win_validate,
+    win_invalidate,
+    win_table,
+    win_layer,
+    win_byte,
+    win_wdata,
+    win_done,
+    win_rdata,
+    win_rvalid,
+    win_runcorr,
     st_lane_lock,
     st_lane_align,
     st_oof,
@@ -74,6 +100,22 @@ module kd_mgt (
     val_tx_ctr1,
     val_rx_floor0,
     val_rx_floor1,
+    st_tcm_ltc,
+    st_tcm_ais,
+    st_tcm_lck,
+    st_tcm_oci,
+    st_tcm_iae,
+    st_tcm_biae,
+    st_tcm_bdi,
+    st_tcm_tsf,
+    st_dm_running,
+    st_dm_done,
+    st_dm_failed,
+    val_dm_result,
+    st_tti_tim,
+    st_tti_tx_valid,
+    st_tti_exp_valid,
+    st_tti_rx_valid,
     ev_fec_corr,
     ev_fec_uncorr,
     ev_sm_bip,
@@ -100,7 +142,13 @@ module kd_mgt (
     ev_stx_ecc_uncorr,
     ev_srx_ecc_corr,
     ev_srx_ecc_uncorr,
-    ev_prbs_err
+    ev_prbs_err,
+    ev_tcm_bip,
+    ev_tcm_bei,
+    ev_dm_done,
+    ev_dm_failed,
+    ev_tti_ecc_corr,
+    ev_tti_ecc_uncorr
 );
 
   `include "kd_regs.vh"
@@ -139,6 +187,15 @@ module kd_mgt (
   output wire [15:0] cfg_lom_set;
   output wire [15:0] cfg_lom_clr;
   output wire [3:0] cfg_mismatch_limit;
+  output wire [KD_MGT_LEVELS-1:0] cfg_tcm_tx_mode;
+  output wire [2*KD_MGT_LEVELS-1:0] cfg_tcm_rx_mode;
+  output wire [2*KD_MGT_LEVELS-1:0] cfg_tcm_dm_mode;
+  output wire [KD_MGT_LEVELS-1:0] cfg_tcm_ais_en;
+  output wire [KD_MGT_LEVELS-1:0] cfg_tcm_bdi_en;
+  output wire [KD_MGT_LEVELS-1:0] cfg_tcm_tim_act;
+  output wire cfg_sm_tim_act;
+  output wire cfg_pm_tim_act;
+  output wire [2*KD_MGT_LAYERS-1:0] cfg_tim_mode;
   output wire dp_hold;
   // key loads and commands
   output wire key_ld_tx;
@@ -158,6 +215,24 @@ module kd_mgt (
   output wire inj_stx_ecc_double;
   output wire inj_srx_ecc_single;
   output wire inj_srx_ecc_double;
+  output wire inj_tti_ecc_single;
+  output wire inj_tti_ecc_double;
+  output wire [KD_MGT_LEVELS-1:0] inj_tcm_bip;
+  // delay measurement start and the trail trace window
+  output wire dm_start;
+  output wire [2:0] dm_level;
+  output wire win_wr;
+  output wire win_rd;
+  output wire win_validate;
+  output wire win_invalidate;
+  output wire [1:0] win_table;
+  output wire [2:0] win_layer;
+  output wire [5:0] win_byte;
+  output wire [7:0] win_wdata;
+  input wire win_done;
+  input wire [7:0] win_rdata;
+  input wire win_rvalid;
+  input wire win_runcorr;
   // status
   input wire [KD_LANES-1:0] st_lane_lock;
   input wire st_lane_align;
@@ -182,6 +257,22 @@ module kd_mgt (
   input wire [KD_CTR_W-1:0] val_tx_ctr1;
   input wire [KD_CTR_W-1:0] val_rx_floor0;
   input wire [KD_CTR_W-1:0] val_rx_floor1;
+  input wire [KD_MGT_LEVELS-1:0] st_tcm_ltc;
+  input wire [KD_MGT_LEVELS-1:0] st_tcm_ais;
+  input wire [KD_MGT_LEVELS-1:0] st_tcm_lck;
+  input wire [KD_MGT_LEVELS-1:0] st_tcm_oci;
+  input wire [KD_MGT_LEVELS-1:0] st_tcm_iae;
+  input wire [KD_MGT_LEVELS-1:0] st_tcm_biae;
+  input wire [KD_MGT_LEVELS-1:0] st_tcm_bdi;
+  input wire [KD_MGT_LEVELS-1:0] st_tcm_tsf;
+  input wire [KD_MGT_LEVELS-1:0] st_dm_running;
+  input wire [KD_MGT_LEVELS-1:0] st_dm_done;
+  input wire [KD_MGT_LEVELS-1:0] st_dm_failed;
+  input wire [KD_MGT_LEVELS*KD_DM_RESULT_W-1:0] val_dm_result;
+  input wire [KD_MGT_LAYERS-1:0] st_tti_tim;
+  input wire [KD_MGT_TX_LAYERS-1:0] st_tti_tx_valid;
+  input wire [KD_MGT_LAYERS-1:0] st_tti_exp_valid;
+  input wire [KD_MGT_LAYERS-1:0] st_tti_rx_valid;
   // events
   input wire [7:0] ev_fec_corr;
   input wire [3:0] ev_fec_uncorr;
@@ -210,6 +301,12 @@ module kd_mgt (
   input wire ev_srx_ecc_corr;
   input wire ev_srx_ecc_uncorr;
   input wire [KD_LANES*KD_PRBS_ERR_W-1:0] ev_prbs_err;
+  input wire [4*KD_MGT_LEVELS-1:0] ev_tcm_bip;
+  input wire [4*KD_MGT_LEVELS-1:0] ev_tcm_bei;
+  input wire [KD_MGT_LEVELS-1:0] ev_dm_done;
+  input wire [KD_MGT_LEVELS-1:0] ev_dm_failed;
+  input wire ev_tti_ecc_corr;
+  input wire ev_tti_ecc_uncorr;
 
   // pprot carries nothing the block uses
   wire unused_pprot = ^pprot;
@@ -264,6 +361,99 @@ module kd_mgt (
       .dout ({mgt_tx_in_use_p, mgt_lane_lock_p, mgt_status_p})
   );
 
+  // tandem connection and trail trace status into pclk
+  localparam TCM_ST_ALL = KD_MGT_LEVELS * KD_TCM_ST_W;
+  localparam DM_RESULT_ALL = KD_MGT_LEVELS * KD_DM_RESULT_W;
+  localparam TTI_ST_W = KD_TTI_ST_TIM + KD_MGT_LAYERS;
+  localparam TCM_EVENTS = 2 * KD_MGT_LEVELS + 2;
+
+  wire [TCM_ST_ALL-1:0] mgt_tcm_status_c;
+  wire [TCM_ST_ALL-1:0] mgt_tcm_status_s;
+  wire [TCM_ST_ALL-1:0] mgt_tcm_status_p;
+  wire [DM_RESULT_ALL-1:0] mgt_dm_result_s;
+  wire [DM_RESULT_ALL-1:0] mgt_dm_result_p;
+  wire [TTI_ST_W-1:0] mgt_tti_status_c = {
+    st_tti_tim, st_tti_rx_valid, st_tti_exp_valid, 1'b0, st_tti_tx_valid
+  };
+  wire [TTI_ST_W-1:0] mgt_tti_status_p;
+
+  genvar lvl;
+  generate
+    for (lvl = 0; lvl < KD_MGT_LEVELS; lvl = lvl + 1) begin : g_tcm_status
+      assign mgt_tcm_status_c[KD_TCM_ST_W*lvl+:KD_TCM_ST_W] = {
+        st_dm_failed[lvl],
+        st_dm_done[lvl],
+        st_dm_running[lvl],
+        st_tcm_tsf[lvl],
+        st_tti_tim[lvl+2],
+        st_tcm_bdi[lvl],
+        st_tcm_biae[lvl],
+        st_tcm_iae[lvl],
+        st_tcm_oci[lvl],
+        st_tcm_lck[lvl],
+        st_tcm_ais[lvl],
+        st_tcm_ltc[lvl]
+      };
+    end
+  endgenerate
+
+  kd_sync2 #(
+      .WIDTH(TCM_ST_ALL + DM_RESULT_ALL + TTI_ST_W)
+  ) u_tcm_status_sync (
+      .clk  (pclk),
+      .rst_n(presetn),
+      .din  ({mgt_tti_status_c, val_dm_result, mgt_tcm_status_c}),
+      .dout ({mgt_tti_status_p, mgt_dm_result_s, mgt_tcm_status_s})
+  );
+
+  // A result changes in the clk cycle its done bit sets, and each of its bits may come through the
+  // synchronizer a pclk cycle after that bit. Done therefore counts only from its second pclk cycle,
+  // when every result bit has settled, and the result reads zero until then.
+  reg  [KD_MGT_LEVELS-1:0] mgt_dm_done_q;
+  wire [KD_MGT_LEVELS-1:0] mgt_dm_done_s;
+  wire [KD_MGT_LEVELS-1:0] mgt_dm_done_p = mgt_dm_done_s & mgt_dm_done_q;
+
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      mgt_dm_done_q <= {KD_MGT_LEVELS{1'b0}};
+    end else begin
+      mgt_dm_done_q <= mgt_dm_done_s;
+    end
+  end
+
+  generate
+    for (lvl = 0; lvl < KD_MGT_LEVELS; lvl = lvl + 1) begin : g_dm_done
+      localparam DONE = KD_TCM_ST_W * lvl + KD_TCM_ST_DM_DONE;
+      assign mgt_dm_done_s[lvl] = mgt_tcm_status_s[DONE];
+      assign mgt_tcm_status_p[KD_TCM_ST_W*lvl+:KD_TCM_ST_W] = {
+        mgt_tcm_status_s[KD_TCM_ST_W*lvl+KD_TCM_ST_DM_FAILED],
+        mgt_dm_done_p[lvl],
+        mgt_tcm_status_s[KD_TCM_ST_W*lvl+:KD_TCM_ST_DM_DONE]
+      };
+      assign mgt_dm_result_p[KD_DM_RESULT_W*lvl+:KD_DM_RESULT_W] =
+          mgt_dm_result_s[KD_DM_RESULT_W*lvl+:KD_DM_RESULT_W] & {KD_DM_RESULT_W{mgt_dm_done_p[lvl]}};
+    end
+  endgenerate
+
+  wire [TCM_EVENTS-1:0] mgt_tcm_events_c = {
+    ev_tti_ecc_uncorr, ev_tti_ecc_corr, ev_dm_failed, ev_dm_done
+  };
+  wire [TCM_EVENTS-1:0] mgt_tcm_events_p;
+
+  genvar tev;
+  generate
+    for (tev = 0; tev < TCM_EVENTS; tev = tev + 1) begin : g_tcm_event_sync
+      kd_sync_event u_sync (
+          .src_clk  (clk),
+          .src_rst_n(rst_n),
+          .src_event(mgt_tcm_events_c[tev]),
+          .dst_clk  (pclk),
+          .dst_rst_n(presetn),
+          .dst_event(mgt_tcm_events_p[tev])
+      );
+    end
+  endgenerate
+
   // alarm events into pclk
   wire [KD_AL_EVENTS-1:0] mgt_events_c = {
     ev_srx_ecc_uncorr,
@@ -302,27 +492,29 @@ module kd_mgt (
   endgenerate
 
   // handshakes
-  wire                 mgt_cfg_req_p;
-  wire                 mgt_cfg_req_c;
-  wire                 mgt_cfg_ack_c;
-  wire                 mgt_cfg_ack_p;
-  wire                 mgt_cfg_valid_c;
-  wire                 mgt_cfg_valid_p;
-  wire [KD_XFER_W-1:0] mgt_cfg_xfer;
-  wire                 mgt_cmd_req_p;
-  wire                 mgt_cmd_req_c;
-  wire                 mgt_cmd_ack_c;
-  wire                 mgt_cmd_ack_p;
-  wire [  KD_OP_W-1:0] mgt_cmd_op;
-  wire [ KD_INJ_W-1:0] mgt_cmd_inj;
-  wire                 mgt_cmd_slot;
-  wire [        255:0] mgt_cmd_key;
-  wire [         63:0] mgt_cmd_ctr;
-  wire [ KD_INJ_W-1:0] mgt_inj;
-  wire                 mgt_snap;
-  wire                 mgt_snap_clear;
-  wire [          5:0] mgt_bank_sel;
-  wire [ KD_CNT_W-1:0] mgt_bank_rdata;
+  wire                         mgt_cfg_req_p;
+  wire                         mgt_cfg_req_c;
+  wire                         mgt_cfg_ack_c;
+  wire                         mgt_cfg_ack_p;
+  wire                         mgt_cfg_valid_c;
+  wire                         mgt_cfg_valid_p;
+  wire [        KD_XFER_W-1:0] mgt_cfg_xfer;
+  wire                         mgt_cmd_req_p;
+  wire                         mgt_cmd_req_c;
+  wire                         mgt_cmd_ack_c;
+  wire                         mgt_cmd_ack_p;
+  wire [          KD_OP_W-1:0] mgt_cmd_op;
+  wire [         KD_INJ_W-1:0] mgt_cmd_inj;
+  wire                         mgt_cmd_slot;
+  wire [                255:0] mgt_cmd_key;
+  wire [                 63:0] mgt_cmd_ctr;
+  wire [         KD_INJ_W-1:0] mgt_inj;
+  wire                         mgt_snap;
+  wire                         mgt_snap_clear;
+  wire [                  6:0] mgt_bank_sel;
+  wire [         KD_ARG_W-1:0] mgt_cmd_arg;
+  wire [KD_TTI_RDATA_UNCORR:0] mgt_cmd_rdata;
+  wire [         KD_CNT_W-1:0] mgt_bank_rdata;
 
   kd_sync2 #(
       .WIDTH(2)
@@ -345,36 +537,42 @@ module kd_mgt (
   );
 
   kd_mgt_regs u_regs (
-      .pclk        (pclk),
-      .presetn     (presetn),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .paddr       (paddr),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .irq         (irq),
-      .dp_ready    (mgt_dp_ready),
-      .dp_status   (mgt_status_p),
-      .dp_lane_lock(mgt_lane_lock_p),
-      .dp_tx_in_use(mgt_tx_in_use_p),
-      .dp_events   (mgt_events_p),
-      .bank_sel    (mgt_bank_sel),
-      .bank_rdata  (mgt_bank_rdata),
-      .cfg_req     (mgt_cfg_req_p),
-      .cfg_ack     (mgt_cfg_ack_p),
-      .cfg_valid   (mgt_cfg_valid_p),
-      .cfg_xfer    (mgt_cfg_xfer),
-      .cmd_req     (mgt_cmd_req_p),
-      .cmd_ack     (mgt_cmd_ack_p),
-      .cmd_op      (mgt_cmd_op),
-      .cmd_inj     (mgt_cmd_inj),
-      .cmd_slot    (mgt_cmd_slot),
-      .cmd_key     (mgt_cmd_key),
-      .cmd_ctr     (mgt_cmd_ctr)
+      .pclk         (pclk),
+      .presetn      (presetn),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq),
+      .dp_ready     (mgt_dp_ready),
+      .dp_status    (mgt_status_p),
+      .dp_lane_lock (mgt_lane_lock_p),
+      .dp_tx_in_use (mgt_tx_in_use_p),
+      .dp_events    (mgt_events_p),
+      .dp_tcm_status(mgt_tcm_status_p),
+      .dp_tti_status(mgt_tti_status_p),
+      .dp_dm_result (mgt_dm_result_p),
+      .dp_tcm_events(mgt_tcm_events_p),
+      .bank_sel     (mgt_bank_sel),
+      .bank_rdata   (mgt_bank_rdata),
+      .cfg_req      (mgt_cfg_req_p),
+      .cfg_ack      (mgt_cfg_ack_p),
+      .cfg_valid    (mgt_cfg_valid_p),
+      .cfg_xfer     (mgt_cfg_xfer),
+      .cmd_req      (mgt_cmd_req_p),
+      .cmd_ack      (mgt_cmd_ack_p),
+      .cmd_op       (mgt_cmd_op),
+      .cmd_inj      (mgt_cmd_inj),
+      .cmd_slot     (mgt_cmd_slot),
+      .cmd_key      (mgt_cmd_key),
+      .cmd_ctr      (mgt_cmd_ctr),
+      .cmd_arg      (mgt_cmd_arg),
+      .cmd_rdata    (mgt_cmd_rdata)
   );
 
   kd_mgt_dp u_dp (
@@ -392,6 +590,8 @@ module kd_mgt (
       .cmd_slot          (mgt_cmd_slot),
       .cmd_key           (mgt_cmd_key),
       .cmd_ctr           (mgt_cmd_ctr),
+      .cmd_arg           (mgt_cmd_arg),
+      .cmd_rdata         (mgt_cmd_rdata),
       .cfg_secure        (cfg_secure),
       .cfg_ais_on_fail   (cfg_ais_on_fail),
       .cfg_fec_corr_en   (cfg_fec_corr_en),
@@ -407,6 +607,15 @@ module kd_mgt (
       .cfg_lom_set       (cfg_lom_set),
       .cfg_lom_clr       (cfg_lom_clr),
       .cfg_mismatch_limit(cfg_mismatch_limit),
+      .cfg_tcm_tx_mode   (cfg_tcm_tx_mode),
+      .cfg_tcm_rx_mode   (cfg_tcm_rx_mode),
+      .cfg_tcm_dm_mode   (cfg_tcm_dm_mode),
+      .cfg_tcm_ais_en    (cfg_tcm_ais_en),
+      .cfg_tcm_bdi_en    (cfg_tcm_bdi_en),
+      .cfg_tcm_tim_act   (cfg_tcm_tim_act),
+      .cfg_sm_tim_act    (cfg_sm_tim_act),
+      .cfg_pm_tim_act    (cfg_pm_tim_act),
+      .cfg_tim_mode      (cfg_tim_mode),
       .snap              (mgt_snap),
       .snap_clear        (mgt_snap_clear),
       .key_ld_tx         (key_ld_tx),
@@ -415,7 +624,21 @@ module kd_mgt (
       .key_ld_key        (key_ld_key),
       .key_ld_ctr        (key_ld_ctr),
       .zeroize           (zeroize),
-      .inj               (mgt_inj)
+      .inj               (mgt_inj),
+      .dm_start          (dm_start),
+      .dm_level          (dm_level),
+      .win_wr            (win_wr),
+      .win_rd            (win_rd),
+      .win_validate      (win_validate),
+      .win_invalidate    (win_invalidate),
+      .win_table         (win_table),
+      .win_layer         (win_layer),
+      .win_byte          (win_byte),
+      .win_wdata         (win_wdata),
+      .win_done          (win_done),
+      .win_rdata         (win_rdata),
+      .win_rvalid        (win_rvalid),
+      .win_runcorr       (win_runcorr)
   );
 
   // the datapath waits for its first configuration after a reset
@@ -432,6 +655,9 @@ module kd_mgt (
   assign inj_stx_ecc_double  = mgt_inj[KD_INJ_STX_ECC_DOUBLE];
   assign inj_srx_ecc_single  = mgt_inj[KD_INJ_SRX_ECC_SINGLE];
   assign inj_srx_ecc_double  = mgt_inj[KD_INJ_SRX_ECC_DOUBLE];
+  assign inj_tti_ecc_single  = mgt_inj[KD_INJ_TTI_ECC_SINGLE];
+  assign inj_tti_ecc_double  = mgt_inj[KD_INJ_TTI_ECC_DOUBLE];
+  assign inj_tcm_bip         = mgt_inj[KD_INJ_TCM_BIP+:KD_MGT_LEVELS];
 
   kd_mgt_cnt u_cnt (
       .clk               (clk),
@@ -465,6 +691,10 @@ module kd_mgt (
       .ev_srx_ecc_corr   (ev_srx_ecc_corr),
       .ev_srx_ecc_uncorr (ev_srx_ecc_uncorr),
       .ev_prbs_err       (ev_prbs_err),
+      .ev_tcm_bip        (ev_tcm_bip),
+      .ev_tcm_bei        (ev_tcm_bei),
+      .ev_tti_ecc_corr   (ev_tti_ecc_corr),
+      .ev_tti_ecc_uncorr (ev_tti_ecc_uncorr),
       .val_tx_ctr0       (val_tx_ctr0),
       .val_tx_ctr1       (val_tx_ctr1),
       .val_rx_floor0     (val_rx_floor0),

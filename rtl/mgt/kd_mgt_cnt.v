@@ -33,6 +33,10 @@ module kd_mgt_cnt (
     ev_srx_ecc_corr,
     ev_srx_ecc_uncorr,
     ev_prbs_err,
+    ev_tcm_bip,
+    ev_tcm_bei,
+    ev_tti_ecc_corr,
+    ev_tti_ecc_uncorr,
     val_tx_ctr0,
     val_tx_ctr1,
     val_rx_floor0,
@@ -77,17 +81,22 @@ module kd_mgt_cnt (
   input wire ev_srx_ecc_corr;
   input wire ev_srx_ecc_uncorr;
   input wire [KD_LANES*KD_PRBS_ERR_W-1:0] ev_prbs_err;
+  input wire [4*KD_MGT_LEVELS-1:0] ev_tcm_bip;
+  input wire [4*KD_MGT_LEVELS-1:0] ev_tcm_bei;
+  input wire ev_tti_ecc_corr;
+  input wire ev_tti_ecc_uncorr;
   input wire [KD_CTR_W-1:0] val_tx_ctr0;
   input wire [KD_CTR_W-1:0] val_tx_ctr1;
   input wire [KD_CTR_W-1:0] val_rx_floor0;
   input wire [KD_CTR_W-1:0] val_rx_floor1;
   // bank read port, driven from pclk while the bank is still
-  input wire [5:0] bank_sel;
+  input wire [6:0] bank_sel;
   output reg [KD_CNT_W-1:0] bank_rdata;
 
   localparam INC_W = 8;
   localparam PRBS_LANES = KD_LANES;
-  localparam COUNTERS = KD_CNT_NUM + PRBS_LANES;
+  localparam TCM_FIRST = KD_CNT_NUM + PRBS_LANES;
+  localparam COUNTERS = TCM_FIRST + KD_TCNT_NUM;
   localparam BANK_ROWS = COUNTERS + 2 * KD_VAL_NUM;
 
   // increments, registered first to keep the input paths short
@@ -129,6 +138,17 @@ module kd_mgt_cnt (
       };
     end
   endgenerate
+
+  genvar level;
+  generate
+    for (level = 0; level < KD_MGT_LEVELS; level = level + 1) begin : g_tcm_inc
+      assign inc_in[INC_W*(TCM_FIRST+2*level+KD_TCNT_BIP)+:INC_W] = {4'd0, ev_tcm_bip[4*level+:4]};
+      assign inc_in[INC_W*(TCM_FIRST+2*level+KD_TCNT_BEI)+:INC_W] = {4'd0, ev_tcm_bei[4*level+:4]};
+    end
+  endgenerate
+
+  assign inc_in[INC_W*(TCM_FIRST+KD_TCNT_TTI_ECC_CORR)+:INC_W]   = {7'd0, ev_tti_ecc_corr};
+  assign inc_in[INC_W*(TCM_FIRST+KD_TCNT_TTI_ECC_UNCORR)+:INC_W] = {7'd0, ev_tti_ecc_uncorr};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,7 +205,7 @@ module kd_mgt_cnt (
   always @* begin
     bank_rdata = {KD_CNT_W{1'b0}};
     for (row = 0; row < BANK_ROWS; row = row + 1) begin
-      if (bank_sel == row[5:0]) begin
+      if (bank_sel == row[6:0]) begin
         bank_rdata = bank_flat[KD_CNT_W*row+:KD_CNT_W];
       end
     end

@@ -20,6 +20,10 @@ module kd_mgt_regs (
     dp_lane_lock,
     dp_tx_in_use,
     dp_events,
+    dp_tcm_status,
+    dp_tti_status,
+    dp_dm_result,
+    dp_tcm_events,
     bank_sel,
     bank_rdata,
     cfg_req,
@@ -32,12 +36,18 @@ module kd_mgt_regs (
     cmd_inj,
     cmd_slot,
     cmd_key,
-    cmd_ctr
+    cmd_ctr,
+    cmd_arg,
+    cmd_rdata
 );
 
   `include "kd_regs.vh"
   `include "kd_frame.vh"
   `include "kd_sec.vh"
+
+  localparam TTI_ST_W = KD_TTI_ST_TIM + KD_MGT_LAYERS;
+  localparam TCM_EVENTS = 2 * KD_MGT_LEVELS + 2;
+  localparam TTI_RDATA_W = KD_TTI_RDATA_UNCORR + 1;
 
   input wire pclk;
   input wire presetn;
@@ -58,8 +68,12 @@ module kd_mgt_regs (
   input wire [KD_LANES-1:0] dp_lane_lock;
   input wire [KD_SLOTS-1:0] dp_tx_in_use;
   input wire [KD_AL_EVENTS-1:0] dp_events;
+  input wire [KD_MGT_LEVELS*KD_TCM_ST_W-1:0] dp_tcm_status;
+  input wire [TTI_ST_W-1:0] dp_tti_status;
+  input wire [KD_MGT_LEVELS*KD_DM_RESULT_W-1:0] dp_dm_result;
+  input wire [TCM_EVENTS-1:0] dp_tcm_events;
   // snapshot bank read port
-  output reg [5:0] bank_sel;
+  output reg [6:0] bank_sel;
   input wire [KD_CNT_W-1:0] bank_rdata;
   // configuration handoff
   output reg cfg_req;
@@ -74,6 +88,8 @@ module kd_mgt_regs (
   output reg cmd_slot;
   output reg [KD_KEY_W-1:0] cmd_key;
   output reg [KD_CTR_W-1:0] cmd_ctr;
+  output reg [KD_ARG_W-1:0] cmd_arg;
+  input wire [TTI_RDATA_W-1:0] cmd_rdata;
 
   // status fields used for refusals
   localparam ST_TX_SLOT_ACTIVE = KD_ST_TX_SLOT_ACTIVE;
@@ -94,6 +110,14 @@ module kd_mgt_regs (
   reg [KD_AL_W-1:0] alarm_q;
   reg [KD_AL_W-1:0] irq_en_q;
   reg cfg_pending_q;
+  reg [KD_TCM_CTRL_W-1:0] tcm_ctrl_q[0:KD_MGT_LEVELS-1];
+  reg [KD_TCM_CTRL_W-1:0] sm_tti_ctrl_q;
+  reg [KD_TCM_CTRL_W-1:0] pm_tti_ctrl_q;
+  reg [KD_TCM_CTRL_W-1:0] tti_addr_q;
+  reg [7:0] tti_wdata_q;
+  reg [TTI_RDATA_W-1:0] tti_rdata_q;
+  reg [KD_TAL_W-1:0] tcm_alarm_q;
+  reg [KD_TAL_W-1:0] tcm_irq_en_q;
 
   // access decode
   wire access = psel && penable;
@@ -121,24 +145,47 @@ module kd_mgt_regs (
   wire sel_cnt = aligned && (word >= 10'd64) && (word < 10'd64 + KD_CNT_NUM[9:0]);
   wire sel_prbs = aligned && (word >= 10'd96) && (word < 10'd116);
   wire sel_val = aligned && (word >= 10'd120) && (word < 10'd128);
-  wire sel_bank = sel_cnt || sel_prbs || sel_val;
+  wire sel_tcm_cnt = aligned && (word >= 10'd192) && (word < 10'd192 + KD_TCNT_NUM[9:0]);
+  wire sel_bank = sel_cnt || sel_prbs || sel_val || sel_tcm_cnt;
   wire [2:0] key_word = paddr[4:2];
 
-  wire sel_config = sel_ctrl || sel_lof || sel_lom || sel_mismatch || sel_tx_aid || sel_rx_aid;
-  wire         sel_readable = sel_id || sel_version || sel_config || sel_ctr_lo || sel_ctr_hi ||
-                              sel_status || sel_lane_lock || sel_alarm || sel_irq_en || sel_bank;
-  wire         sel_writable = sel_config || sel_cmd || sel_inject || sel_key || sel_ctr_lo ||
-                              sel_ctr_hi || sel_alarm || sel_irq_en;
+  // tandem connection block, level k at word 4(k-1) of its group
+  wire sel_tcm_ctrl = aligned && (word >= 10'd128) && (word < 10'd128 + KD_MGT_LEVELS[9:0]);
+  wire sel_sm_tti = aligned && (paddr == KD_REG_SM_TTI_CTRL);
+  wire sel_pm_tti = aligned && (paddr == KD_REG_PM_TTI_CTRL);
+  wire sel_tti_addr = aligned && (paddr == KD_REG_TTI_ADDR);
+  wire sel_tti_wdata = aligned && (paddr == KD_REG_TTI_WDATA);
+  wire sel_tti_rdata = aligned && (paddr == KD_REG_TTI_RDATA);
+  wire sel_tti_status = aligned && (paddr == KD_REG_TTI_STATUS);
+  wire sel_tcm_status = aligned && (word >= 10'd140) && (word < 10'd140 + KD_MGT_LEVELS[9:0]);
+  wire sel_dm_result = aligned && (word >= 10'd148) && (word < 10'd148 + KD_MGT_LEVELS[9:0]);
+  wire sel_tcm_alarm = aligned && (paddr == KD_REG_TCM_ALARM);
+  wire sel_tcm_irq_en = aligned && (paddr == KD_REG_TCM_IRQ_EN);
+  wire [2:0] level_index = word[2:0] - 3'd4;
+  wire [2:0] ctrl_index = word[2:0];
 
-  // bank row: counters 0-25, PRBS 26-45, value words 46-53
+  wire sel_config = sel_ctrl || sel_lof || sel_lom || sel_mismatch || sel_tx_aid || sel_rx_aid ||
+                    sel_tcm_ctrl || sel_sm_tti || sel_pm_tti;
+  wire sel_tcm_ro = sel_tti_rdata || sel_tti_status || sel_tcm_status || sel_dm_result;
+  wire         sel_readable = sel_id || sel_version || sel_config || sel_ctr_lo || sel_ctr_hi ||
+                              sel_status || sel_lane_lock || sel_alarm || sel_irq_en || sel_bank ||
+                              sel_tti_addr || sel_tti_wdata || sel_tcm_ro || sel_tcm_alarm ||
+                              sel_tcm_irq_en;
+  wire         sel_writable = sel_config || sel_cmd || sel_inject || sel_key || sel_ctr_lo ||
+                              sel_ctr_hi || sel_alarm || sel_irq_en || sel_tti_addr ||
+                              sel_tti_wdata || sel_tcm_alarm || sel_tcm_irq_en;
+
+  // bank row: counters 0-25, PRBS 26-45, tandem connection counters 46-59, value words 60-67
   always @* begin
-    bank_sel = 6'd0;
+    bank_sel = 7'd0;
     if (sel_cnt) begin
-      bank_sel = word[5:0];
+      bank_sel = {1'b0, word[5:0]};
     end else if (sel_prbs) begin
-      bank_sel = {1'b0, word[4:0]} + KD_CNT_NUM[5:0];
+      bank_sel = {2'b00, word[4:0]} + KD_CNT_NUM[6:0];
+    end else if (sel_tcm_cnt) begin
+      bank_sel = {3'b000, word[3:0]} + KD_CNT_NUM[6:0] + 7'd20;
     end else if (sel_val) begin
-      bank_sel = {3'b000, word[2:0]} + KD_CNT_NUM[5:0] + 6'd20;
+      bank_sel = {4'b0000, word[2:0]} + KD_CNT_NUM[6:0] + 7'd20 + KD_TCNT_NUM[6:0];
     end
   end
 
@@ -148,8 +195,8 @@ module kd_mgt_regs (
   wire cfg_busy = cfg_req || cfg_ack || cfg_pending_q || !cfg_valid;
 
   // command checks
-  wire [3:0] cmd_bits = pwdata[KD_CMD_ZEROIZE:KD_CMD_SNAPSHOT];
-  wire cmd_one_hot = (cmd_bits != 4'd0) && ((cmd_bits & (cmd_bits - 4'd1)) == 4'd0);
+  wire [8:0] cmd_bits = {pwdata[KD_CMD_DM_START], pwdata[KD_CMD_TTI_INVALIDATE:KD_CMD_SNAPSHOT]};
+  wire cmd_one_hot = (cmd_bits != 9'd0) && ((cmd_bits & (cmd_bits - 9'd1)) == 9'd0);
   wire cmd_dir_rx = pwdata[KD_CMD_KEY_DIR];
   wire cmd_load_slot = pwdata[KD_CMD_KEY_SLOT];
   // an active slot that is empty (after zeroize or a datapath reset) may be loaded
@@ -165,7 +212,41 @@ module kd_mgt_regs (
   wire load_engine_busy = cmd_dir_rx ? dp_status[ST_RX_KEY_BUSY] : dp_status[ST_TX_KEY_BUSY];
   wire load_refused = pwdata[KD_CMD_KEY_LOAD] && (load_tx_active || load_tx_drain ||
                                                   load_engine_busy);
-  wire cmd_refused = cmd_busy || !dp_ready || !cmd_one_hot || load_refused;
+
+  // A window access names an entry that exists, and only the transmit and expected tables take
+  // writes and validity changes. The transmit table has no PM layer and the expected one 32 bytes.
+  wire [1:0] tti_table = tti_addr_q[KD_TTI_ADDR_TABLE+:2];
+  wire [2:0] tti_layer = tti_addr_q[KD_TTI_ADDR_LAYER+:3];
+  wire [5:0] tti_byte = tti_addr_q[KD_TTI_ADDR_BYTE+:6];
+  wire tti_changes = pwdata[KD_CMD_TTI_WRITE] || pwdata[KD_CMD_TTI_VALIDATE] ||
+      pwdata[KD_CMD_TTI_INVALIDATE];
+  wire tti_any = tti_changes || pwdata[KD_CMD_TTI_READ];
+  wire tti_bad_entry = (tti_table == 2'd3) ||
+      ((tti_table == KD_TTI_ADDR_TABLE_TX) && (tti_layer == 3'd1)) ||
+      ((tti_table == KD_TTI_ADDR_TABLE_EXP) && tti_byte[5]);
+  wire tti_refused = tti_any && (tti_bad_entry || (tti_changes && (tti_table == KD_TTI_ADDR_TABLE_ACC)));
+
+  // A start needs the level in originate mode in the datapath and no measurement running there.
+  wire [2:0] dm_level = pwdata[KD_CMD_DM_LEVEL+:KD_CMD_DM_LEVEL_W];
+  wire dm_level_ok = (dm_level != 3'd0) && (dm_level <= KD_MGT_LEVELS[2:0]);
+  reg [1:0] dm_mode;
+  reg dm_running;
+  integer dm_index;
+  always @* begin
+    dm_mode = 2'd0;
+    dm_running = 1'b0;
+    for (dm_index = 0; dm_index < KD_MGT_LEVELS; dm_index = dm_index + 1) begin
+      if (dm_level == dm_index[2:0] + 3'd1) begin
+        dm_mode = tcm_ctrl_q[dm_index][KD_TCM_CTRL_DM_MODE+:2];
+        dm_running = dp_tcm_status[KD_TCM_ST_W*dm_index+KD_TCM_ST_DM_RUNNING];
+      end
+    end
+  end
+  wire dm_refused = pwdata[KD_CMD_DM_START] && (!dm_level_ok || cfg_busy ||
+      (dm_mode != KD_TCM_CTRL_DM_ORIGINATE) || dm_running);
+
+  wire cmd_refused = cmd_busy || !dp_ready || !cmd_one_hot || load_refused || tti_refused ||
+      dm_refused;
   wire inj_refused = cmd_busy || !dp_ready || (pwdata[KD_INJ_W-1:0] == {KD_INJ_W{1'b0}});
 
   // refusals
@@ -188,6 +269,26 @@ module kd_mgt_regs (
   wire cmd_accept = wr_ok && sel_cmd;
   wire inj_accept = wr_ok && sel_inject;
 
+  // per-level registers
+  reg [KD_TCM_CTRL_W-1:0] ctrl_rd;
+  reg [KD_TCM_ST_W-1:0] status_rd;
+  reg [KD_DM_RESULT_W-1:0] result_rd;
+  integer rd_level;
+  always @* begin
+    ctrl_rd   = {KD_TCM_CTRL_W{1'b0}};
+    status_rd = {KD_TCM_ST_W{1'b0}};
+    result_rd = {KD_DM_RESULT_W{1'b0}};
+    for (rd_level = 0; rd_level < KD_MGT_LEVELS; rd_level = rd_level + 1) begin
+      if (ctrl_index == rd_level[2:0]) begin
+        ctrl_rd = tcm_ctrl_q[rd_level];
+      end
+      if (level_index == rd_level[2:0]) begin
+        status_rd = dp_tcm_status[KD_TCM_ST_W*rd_level+:KD_TCM_ST_W];
+        result_rd = dp_dm_result[KD_DM_RESULT_W*rd_level+:KD_DM_RESULT_W];
+      end
+    end
+  end
+
   // read data
   wire [31:0] status_word = {
     key_staged_q,
@@ -202,36 +303,56 @@ module kd_mgt_regs (
     prdata = 32'd0;
     if (access && rd && !err && presetn) begin
       case (1'b1)
-        sel_id:        prdata = KD_ID_VALUE;
-        sel_version:   prdata = KD_VERSION_VALUE;
-        sel_ctrl:      prdata = {23'd0, ctrl_q};
-        sel_lof:       prdata = lof_thr_q;
-        sel_lom:       prdata = lom_thr_q;
-        sel_mismatch:  prdata = {28'd0, mismatch_q};
-        sel_tx_aid:    prdata = tx_aid_q;
-        sel_rx_aid:    prdata = rx_aid_q;
-        sel_ctr_lo:    prdata = load_ctr_q[31:0];
-        sel_ctr_hi:    prdata = load_ctr_q[63:32];
-        sel_status:    prdata = status_word;
+        sel_id: prdata = KD_ID_VALUE;
+        sel_version: prdata = KD_VERSION_VALUE;
+        sel_ctrl: prdata = {23'd0, ctrl_q};
+        sel_lof: prdata = lof_thr_q;
+        sel_lom: prdata = lom_thr_q;
+        sel_mismatch: prdata = {28'd0, mismatch_q};
+        sel_tx_aid: prdata = tx_aid_q;
+        sel_rx_aid: prdata = rx_aid_q;
+        sel_ctr_lo: prdata = load_ctr_q[31:0];
+        sel_ctr_hi: prdata = load_ctr_q[63:32];
+        sel_status: prdata = status_word;
         sel_lane_lock: prdata = {12'd0, dp_lane_lock & {20{dp_ready}}};
-        sel_alarm:     prdata = {{(32 - KD_AL_W) {1'b0}}, alarm_q};
-        sel_irq_en:    prdata = {{(32 - KD_AL_W) {1'b0}}, irq_en_q};
-        sel_bank:      prdata = bank_rdata;
-        default:       prdata = 32'd0;
+        sel_alarm: prdata = {{(31 - KD_AL_W) {1'b0}}, |tcm_alarm_q, alarm_q};
+        sel_irq_en: prdata = {{(32 - KD_AL_W) {1'b0}}, irq_en_q};
+        sel_bank: prdata = bank_rdata;
+        sel_tcm_ctrl: prdata = {18'd0, ctrl_rd};
+        sel_sm_tti: prdata = {18'd0, sm_tti_ctrl_q};
+        sel_pm_tti: prdata = {18'd0, pm_tti_ctrl_q};
+        sel_tti_addr: prdata = {18'd0, tti_addr_q};
+        sel_tti_wdata: prdata = {24'd0, tti_wdata_q};
+        sel_tti_rdata: prdata = {22'd0, tti_rdata_q};
+        sel_tti_status: prdata = dp_tti_status & {TTI_ST_W{dp_ready}};
+        sel_tcm_status: prdata = {20'd0, status_rd & {KD_TCM_ST_W{dp_ready}}};
+        sel_dm_result: prdata = {16'd0, result_rd & {KD_DM_RESULT_W{dp_ready}}};
+        sel_tcm_alarm: prdata = {{(32 - KD_TAL_W) {1'b0}}, tcm_alarm_q};
+        sel_tcm_irq_en: prdata = {{(32 - KD_TAL_W) {1'b0}}, tcm_irq_en_q};
+        default: prdata = 32'd0;
       endcase
     end
   end
 
   // configuration registers
+  integer level;
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
-      ctrl_q     <= KD_CTRL_RESET[8:0];
-      lof_thr_q  <= KD_THR_RESET;
-      lom_thr_q  <= KD_THR_RESET;
-      mismatch_q <= KD_MISMATCH_RESET[3:0];
-      tx_aid_q   <= 32'd0;
-      rx_aid_q   <= 32'd0;
-      irq_en_q   <= {KD_AL_W{1'b0}};
+      for (level = 0; level < KD_MGT_LEVELS; level = level + 1) begin
+        tcm_ctrl_q[level] <= {KD_TCM_CTRL_W{1'b0}};
+      end
+      sm_tti_ctrl_q <= {KD_TCM_CTRL_W{1'b0}};
+      pm_tti_ctrl_q <= {KD_TCM_CTRL_W{1'b0}};
+      tti_addr_q    <= {KD_TCM_CTRL_W{1'b0}};
+      tti_wdata_q   <= 8'd0;
+      tcm_irq_en_q  <= {KD_TAL_W{1'b0}};
+      ctrl_q        <= KD_CTRL_RESET[8:0];
+      lof_thr_q     <= KD_THR_RESET;
+      lom_thr_q     <= KD_THR_RESET;
+      mismatch_q    <= KD_MISMATCH_RESET[3:0];
+      tx_aid_q      <= 32'd0;
+      rx_aid_q      <= 32'd0;
+      irq_en_q      <= {KD_AL_W{1'b0}};
     end else if (wr_ok) begin
       if (sel_ctrl) ctrl_q <= pwdata[8:0] & KD_CTRL_MASK[8:0];
       if (sel_lof) lof_thr_q <= pwdata;
@@ -240,6 +361,16 @@ module kd_mgt_regs (
       if (sel_tx_aid) tx_aid_q <= pwdata;
       if (sel_rx_aid) rx_aid_q <= pwdata;
       if (sel_irq_en) irq_en_q <= pwdata[KD_AL_W-1:0];
+      if (sel_tcm_ctrl)
+        tcm_ctrl_q[ctrl_index] <= pwdata[KD_TCM_CTRL_W-1:0] & KD_TCM_CTRL_MASK[KD_TCM_CTRL_W-1:0];
+      if (sel_sm_tti)
+        sm_tti_ctrl_q <= pwdata[KD_TCM_CTRL_W-1:0] & KD_TTI_CTRL_MASK[KD_TCM_CTRL_W-1:0];
+      if (sel_pm_tti)
+        pm_tti_ctrl_q <= pwdata[KD_TCM_CTRL_W-1:0] & KD_TTI_CTRL_MASK[KD_TCM_CTRL_W-1:0];
+      if (sel_tti_addr)
+        tti_addr_q <= pwdata[KD_TCM_CTRL_W-1:0] & KD_TTI_ADDR_MASK[KD_TCM_CTRL_W-1:0];
+      if (sel_tti_wdata) tti_wdata_q <= pwdata[7:0];
+      if (sel_tcm_irq_en) tcm_irq_en_q <= pwdata[KD_TAL_W-1:0];
     end
   end
 
@@ -274,19 +405,26 @@ module kd_mgt_regs (
       cmd_slot <= 1'b0;
       cmd_key  <= 256'd0;
       cmd_ctr  <= 64'd0;
+      cmd_arg  <= {KD_ARG_W{1'b0}};
     end else if (!dp_ready) begin
       cmd_req <= 1'b0;
       cmd_key <= 256'd0;
       cmd_ctr <= 64'd0;
     end else if (cmd_accept) begin
-      cmd_req                  <= 1'b1;
-      cmd_op[KD_OP_SNAP]       <= pwdata[KD_CMD_SNAPSHOT];
-      cmd_op[KD_OP_SNAP_CLEAR] <= pwdata[KD_CMD_SNAPSHOT_CLEAR];
-      cmd_op[KD_OP_LOAD_TX]    <= pwdata[KD_CMD_KEY_LOAD] && !cmd_dir_rx;
-      cmd_op[KD_OP_LOAD_RX]    <= pwdata[KD_CMD_KEY_LOAD] && cmd_dir_rx;
-      cmd_op[KD_OP_ZEROIZE]    <= pwdata[KD_CMD_ZEROIZE];
-      cmd_inj                  <= {KD_INJ_W{1'b0}};
-      cmd_slot                 <= cmd_load_slot;
+      cmd_req                      <= 1'b1;
+      cmd_op[KD_OP_SNAP]           <= pwdata[KD_CMD_SNAPSHOT];
+      cmd_op[KD_OP_SNAP_CLEAR]     <= pwdata[KD_CMD_SNAPSHOT_CLEAR];
+      cmd_op[KD_OP_LOAD_TX]        <= pwdata[KD_CMD_KEY_LOAD] && !cmd_dir_rx;
+      cmd_op[KD_OP_LOAD_RX]        <= pwdata[KD_CMD_KEY_LOAD] && cmd_dir_rx;
+      cmd_op[KD_OP_ZEROIZE]        <= pwdata[KD_CMD_ZEROIZE];
+      cmd_op[KD_OP_TTI_WRITE]      <= pwdata[KD_CMD_TTI_WRITE];
+      cmd_op[KD_OP_TTI_READ]       <= pwdata[KD_CMD_TTI_READ];
+      cmd_op[KD_OP_TTI_VALIDATE]   <= pwdata[KD_CMD_TTI_VALIDATE];
+      cmd_op[KD_OP_TTI_INVALIDATE] <= pwdata[KD_CMD_TTI_INVALIDATE];
+      cmd_op[KD_OP_DM_START]       <= pwdata[KD_CMD_DM_START];
+      cmd_inj                      <= {KD_INJ_W{1'b0}};
+      cmd_slot                     <= cmd_load_slot;
+      cmd_arg                      <= {dm_level, tti_table, tti_layer, tti_byte, tti_wdata_q};
       if (pwdata[KD_CMD_KEY_LOAD]) begin
         cmd_key <= key_q;
         cmd_ctr <= load_ctr_q;
@@ -295,6 +433,7 @@ module kd_mgt_regs (
       cmd_req <= 1'b1;
       cmd_op  <= {KD_OP_W{1'b0}};
       cmd_inj <= pwdata[KD_INJ_W-1:0];
+      cmd_arg <= {KD_ARG_W{1'b0}};
     end else if (cmd_req && cmd_ack) begin
       cmd_req <= 1'b0;
       cmd_key <= 256'd0;
@@ -315,8 +454,25 @@ module kd_mgt_regs (
       if (!dp_ready) begin
         cfg_req <= 1'b0;
       end else if (cfg_start) begin
-        cfg_req  <= 1'b1;
-        cfg_xfer <= {ctrl_q, lof_thr_q, lom_thr_q, mismatch_q, tx_aid_q, rx_aid_q};
+        cfg_req <= 1'b1;
+        cfg_xfer <= {
+          pm_tti_ctrl_q[KD_TCM_CTRL_TIM_MODE+:2],
+          pm_tti_ctrl_q[KD_TCM_CTRL_TIM_ACT],
+          sm_tti_ctrl_q[KD_TCM_CTRL_TIM_MODE+:2],
+          sm_tti_ctrl_q[KD_TCM_CTRL_TIM_ACT],
+          tcm_ctrl_q[5],
+          tcm_ctrl_q[4],
+          tcm_ctrl_q[3],
+          tcm_ctrl_q[2],
+          tcm_ctrl_q[1],
+          tcm_ctrl_q[0],
+          ctrl_q,
+          lof_thr_q,
+          lom_thr_q,
+          mismatch_q,
+          tx_aid_q,
+          rx_aid_q
+        };
       end else if (cfg_req && cfg_ack) begin
         cfg_req <= 1'b0;
       end
@@ -346,13 +502,43 @@ module kd_mgt_regs (
   wire [KD_AL_W-1:0] alarm_set = {dp_events, defects & {KD_AL_DEFECTS{dp_ready}}};
   wire [KD_AL_W-1:0] alarm_clear = (wr_ok && sel_alarm) ? pwdata[KD_AL_W-1:0] : {KD_AL_W{1'b0}};
 
+  // tandem connection alarms: trail signal fail and BDI per level, measurement and table events
+  wire [KD_TAL_W-1:0] tcm_alarm_set;
+  genvar lvl;
+  generate
+    for (lvl = 0; lvl < KD_MGT_LEVELS; lvl = lvl + 1) begin : g_tcm_alarm
+      wire [KD_TCM_ST_W-1:0] st = dp_tcm_status[KD_TCM_ST_W*lvl+:KD_TCM_ST_W];
+      assign tcm_alarm_set[KD_TAL_PER_LEVEL*lvl+KD_TAL_TSF] = st[KD_TCM_ST_TSF] && dp_ready;
+      assign tcm_alarm_set[KD_TAL_PER_LEVEL*lvl+KD_TAL_BDI] = st[KD_TCM_ST_BDI] && dp_ready;
+      assign tcm_alarm_set[KD_TAL_PER_LEVEL*lvl+KD_TAL_DM_DONE] = dp_tcm_events[lvl];
+      assign tcm_alarm_set[KD_TAL_PER_LEVEL*lvl+KD_TAL_DM_FAILED] =
+          dp_tcm_events[KD_MGT_LEVELS+lvl];
+    end
+  endgenerate
+  assign tcm_alarm_set[KD_TAL_TTI_ECC_SINGLE] = dp_tcm_events[2*KD_MGT_LEVELS];
+  assign tcm_alarm_set[KD_TAL_TTI_ECC_DOUBLE] = dp_tcm_events[2*KD_MGT_LEVELS+1];
+  wire [KD_TAL_W-1:0] tcm_alarm_clear = (wr_ok && sel_tcm_alarm) ? pwdata[KD_TAL_W-1:0] :
+      {KD_TAL_W{1'b0}};
+
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
-      alarm_q <= {KD_AL_W{1'b0}};
-      irq     <= 1'b0;
+      alarm_q     <= {KD_AL_W{1'b0}};
+      tcm_alarm_q <= {KD_TAL_W{1'b0}};
+      irq         <= 1'b0;
     end else begin
-      alarm_q <= (alarm_q & ~alarm_clear) | alarm_set;
-      irq     <= |(alarm_q & irq_en_q);
+      alarm_q     <= (alarm_q & ~alarm_clear) | alarm_set;
+      tcm_alarm_q <= (tcm_alarm_q & ~tcm_alarm_clear) | tcm_alarm_set;
+      irq         <= |(alarm_q & irq_en_q) || |(tcm_alarm_q & tcm_irq_en_q);
+    end
+  end
+
+  // Read data of the window is taken as the read command completes. The datapath set it before
+  // raising its acknowledge, which reaches here two flops later, so it is settled.
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      tti_rdata_q <= {TTI_RDATA_W{1'b0}};
+    end else if (dp_ready && cmd_req && cmd_ack && cmd_op[KD_OP_TTI_READ]) begin
+      tti_rdata_q <= cmd_rdata;
     end
   end
 

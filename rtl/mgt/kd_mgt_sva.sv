@@ -18,6 +18,14 @@ module kd_mgt_sva (
     cmd_slot,
     cmd_key,
     cmd_ctr,
+    cmd_arg,
+    cmd_ack_c,
+    win_wait,
+    win_wr,
+    win_rd,
+    win_validate,
+    win_invalidate,
+    win_done,
     key_ld_tx,
     key_ld_rx,
     key_ld_slot,
@@ -27,6 +35,8 @@ module kd_mgt_sva (
     alarm,
     alarm_set,
     irq_en,
+    tcm_alarm,
+    tcm_irq_en,
     irq
 );
 
@@ -50,6 +60,14 @@ module kd_mgt_sva (
   input logic cmd_slot;
   input logic [255:0] cmd_key;
   input logic [63:0] cmd_ctr;
+  input logic [KD_ARG_W-1:0] cmd_arg;
+  input logic cmd_ack_c;
+  input logic win_wait;
+  input logic win_wr;
+  input logic win_rd;
+  input logic win_validate;
+  input logic win_invalidate;
+  input logic win_done;
   input logic key_ld_tx;
   input logic key_ld_rx;
   input logic key_ld_slot;
@@ -59,6 +77,8 @@ module kd_mgt_sva (
   input logic [KD_AL_W-1:0] alarm;
   input logic [KD_AL_W-1:0] alarm_set;
   input logic [KD_AL_W-1:0] irq_en;
+  input logic [KD_TAL_W-1:0] tcm_alarm;
+  input logic [KD_TAL_W-1:0] tcm_irq_en;
   input logic irq;
 
   // APB
@@ -76,11 +96,12 @@ module kd_mgt_sva (
   assert property (@(posedge pclk) disable iff (!presetn) $rose(cfg_req) |-> !cfg_ack);
 
   // what crosses stays put while its request is up
-  wire [        336:0] cmd_fields = {cmd_op, cmd_inj, cmd_slot, cmd_key, cmd_ctr};
-  reg                  cmd_req_q;
-  reg                  cfg_req_q;
-  reg  [        336:0] cmd_fields_q;
-  reg  [KD_XFER_W-1:0] cfg_xfer_q;
+  localparam CMD_FIELDS_W = KD_OP_W + KD_INJ_W + 1 + 256 + 64 + KD_ARG_W;
+  wire [CMD_FIELDS_W-1:0] cmd_fields = {cmd_op, cmd_inj, cmd_slot, cmd_key, cmd_ctr, cmd_arg};
+  reg                     cmd_req_q;
+  reg                     cfg_req_q;
+  reg  [CMD_FIELDS_W-1:0] cmd_fields_q;
+  reg  [   KD_XFER_W-1:0] cfg_xfer_q;
 
   always_ff @(posedge pclk) begin
     cmd_req_q    <= cmd_req;
@@ -126,13 +147,29 @@ module kd_mgt_sva (
   a_zeroize_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) zeroize |=> !zeroize);
 
+  // trail trace window: one access at a time, acknowledged only after the window has answered
+  a_win_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {win_wr, win_rd, win_validate, win_invalidate}
+  ));
+
+  a_win_no_ack_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) win_wait |-> !cmd_ack_c);
+
+  a_win_access_then_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win_wr || win_rd || win_validate || win_invalidate |-> win_wait);
+
+  a_win_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) win_done |-> win_wait);
+
   // sticky alarms: a set wins over a clear in the same cycle, and irq follows a cycle later
   reg [KD_AL_W-1:0] alarm_set_q;
   reg               irq_next_q;
 
   always_ff @(posedge pclk) begin
     alarm_set_q <= alarm_set;
-    irq_next_q  <= |(alarm & irq_en);
+    irq_next_q  <= |(alarm & irq_en) || |(tcm_alarm & tcm_irq_en);
   end
 
   a_alarm_set_wins :
@@ -144,32 +181,42 @@ module kd_mgt_sva (
 endmodule
 
 bind kd_mgt kd_mgt_sva u_kd_mgt_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .pclk       (pclk),
-    .presetn    (presetn),
-    .psel       (psel),
-    .penable    (penable),
-    .pready     (pready),
-    .pslverr    (pslverr),
-    .cfg_req    (mgt_cfg_req_p),
-    .cfg_ack    (mgt_cfg_ack_p),
-    .cfg_xfer   (mgt_cfg_xfer),
-    .cmd_req    (mgt_cmd_req_p),
-    .cmd_ack    (mgt_cmd_ack_p),
-    .cmd_op     (mgt_cmd_op),
-    .cmd_inj    (mgt_cmd_inj),
-    .cmd_slot   (mgt_cmd_slot),
-    .cmd_key    (mgt_cmd_key),
-    .cmd_ctr    (mgt_cmd_ctr),
-    .key_ld_tx  (key_ld_tx),
-    .key_ld_rx  (key_ld_rx),
-    .key_ld_slot(key_ld_slot),
-    .key_ld_key (key_ld_key),
-    .key_ld_ctr (key_ld_ctr),
-    .zeroize    (zeroize),
-    .alarm      (u_regs.alarm_q),
-    .alarm_set  (u_regs.alarm_set),
-    .irq_en     (u_regs.irq_en_q),
-    .irq        (irq)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pclk          (pclk),
+    .presetn       (presetn),
+    .psel          (psel),
+    .penable       (penable),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .cfg_req       (mgt_cfg_req_p),
+    .cfg_ack       (mgt_cfg_ack_p),
+    .cfg_xfer      (mgt_cfg_xfer),
+    .cmd_req       (mgt_cmd_req_p),
+    .cmd_ack       (mgt_cmd_ack_p),
+    .cmd_op        (mgt_cmd_op),
+    .cmd_inj       (mgt_cmd_inj),
+    .cmd_slot      (mgt_cmd_slot),
+    .cmd_key       (mgt_cmd_key),
+    .cmd_ctr       (mgt_cmd_ctr),
+    .cmd_arg       (mgt_cmd_arg),
+    .cmd_ack_c     (mgt_cmd_ack_c),
+    .win_wait      (u_dp.win_wait_q),
+    .win_wr        (win_wr),
+    .win_rd        (win_rd),
+    .win_validate  (win_validate),
+    .win_invalidate(win_invalidate),
+    .win_done      (win_done),
+    .key_ld_tx     (key_ld_tx),
+    .key_ld_rx     (key_ld_rx),
+    .key_ld_slot   (key_ld_slot),
+    .key_ld_key    (key_ld_key),
+    .key_ld_ctr    (key_ld_ctr),
+    .zeroize       (zeroize),
+    .alarm         (u_regs.alarm_q),
+    .alarm_set     (u_regs.alarm_set),
+    .irq_en        (u_regs.irq_en_q),
+    .tcm_alarm     (u_regs.tcm_alarm_q),
+    .tcm_irq_en    (u_regs.tcm_irq_en_q),
+    .irq           (irq)
 );
