@@ -8,7 +8,8 @@ aligns and deskews the lanes, finds the frame, corrects it, checks the overhead,
 on the fly and gives a verdict on every security multiframe one multiframe later. This document is what
 verification works from: everything seen at the ports and registers is defined here or in the register
 map (see `Registers`_). G.709 (Interfaces for the optical transport network) is cited for the frame
-structure, the FEC and the scrambler, and G.798 for the defect timing.
+structure, the overhead fields, the FEC and the scrambler, and G.798 (Characteristics of optical
+transport network hierarchy equipment functional blocks) for the defect timing.
 
 Ports
 -----
@@ -103,8 +104,8 @@ For example word 204 starts row 3, and column 12 of row 3 is byte 11 of word 204
      - Multiframe alignment; delivered as received
    * - 1, 8-10
      - SM (TTI, BIP-8, BEI/BIAE/BDI/IAE)
-     - Generated; TTI zero
-     - Checked; zero to the client
+     - Generated; TTI from the SM transmit trace
+     - Checked, TTI accepted; zero to the client
    * - 1, 11-14
      - GCC0, OSMC, RES
      - Zero
@@ -113,10 +114,18 @@ For example word 204 starts row 3, and column 12 of row 3 is byte 11 of word 204
      - Security overhead, 10 bytes a frame
      - Generated
      - Extracted; zero to the client
+   * - 2, 3
+     - PM&TCM (DMt1-DMt6, DMp)
+     - DMti per level passed, looped back or originated; DMp passed
+     - Read; passed
+   * - 2, 5-13; 3, 1-9
+     - TCM6 to TCM1 (TTI, BIP-8, BEI/BIAE/BDI/STAT)
+     - Per level passed or sourced
+     - Per level passed, monitored or terminated (zero to the client)
    * - 3, 10-12
      - PM (TTI, BIP-8, BEI/BDI/STAT)
      - Passed
-     - Monitored and passed
+     - Monitored, TTI accepted; passed
    * - 1-4, 15-16
      - OPU overhead
      - Passed
@@ -130,7 +139,7 @@ For example word 204 starts row 3, and column 12 of row 3 is byte 11 of word 204
      - Generated
      - Used; zero to the client
    * - Other ODU overhead
-     - TCM, FTFL, GCC1/2, APS, EXP
+     - TCM ACT, FTFL, GCC1/2, APS, EXP
      - Passed
      - Passed
 
@@ -588,7 +597,8 @@ Overhead processing and consequent actions
 
 The transmitter computes SM BIP-8 over columns 15-3824 of frame ``i`` as it leaves the security layer
 (the ciphertext) and inserts it in frame ``i + 2``. SM BEI carries the BIP-8 violation count of the
-latest frame received, and SM BDI is set during LOF, LOM or loss of lane alignment. The receiver checks
+latest frame received, and SM BDI is set during LOF, LOM or loss of lane alignment, and during SM TIM
+when ``SM_TTI_CTRL.TIM_ACT`` is set. The receiver checks
 SM BIP-8 on the ciphertext and PM BIP-8 on the plaintext, both with the same frame offset of two, and
 reports far-end BEI (values 9 to 15 count as zero) and BDI. PM STAT values 111 (ODU-AIS), 101 (LCK) and
 110 (OCI) are declared when seen in three consecutive frames. BIP-8 and BEI counts pause across a
@@ -597,10 +607,645 @@ SM BIP-8 00.
 
 The client receives ODU-AIS (all ones in the ODU overhead rows 2-4, columns 1-14, and in columns
 15-3824 of every row) while the receiver is not in frame, not in multiframe or without lane alignment,
-during LOF, LOM and incoming ODU-AIS, and after a failed verdict when the failure action is enabled.
+during LOF, LOM and incoming ODU-AIS, after a failed verdict when the failure action is enabled,
+during SM or PM TIM when its ``TIM_ACT`` is set, and during the trail signal fail of a TCM sink with
+``AIS_EN`` set (see `Tandem connection monitoring`_).
 ODU-AIS starts and ends on client frame boundaries, and its decision for a frame uses everything seen
 since the previous word 0. From reset up to the first word 0 the client receives ODU-AIS. The FAS and
 MFAS are always delivered.
+
+Tandem connection monitoring
+----------------------------
+
+The block carries the six ODU tandem connection monitoring levels of G.709, clause 15.8.2.2, and
+works on them as the line sees them. On transmit each level is either passed from the client or
+sourced by the block, after the SM insertion and after encryption. On receive each level is passed,
+monitored or terminated, after the SM check and before decryption. The BIP-8 of a level covers
+columns 15-3824, which is exactly what the SM BIP-8 covers, so both directions use the SM BIP-8
+calculator for every level. Every TCM field and the PM&TCM byte lie outside the AAD, so sourcing or
+terminating a level never changes a tag.
+
+The line carries ciphertext. A tandem connection that is opened upstream of our transmitter over the
+plaintext and closed downstream of the far receiver therefore passes through both blocks with its
+level transparent at both ends, and checks correctly at its own sink after decryption. Such a
+connection cannot be monitored on the line, because its BIP-8 covers plaintext, and a monitor set on
+it would count BIP-8 violations in every frame.
+
+Field positions
+~~~~~~~~~~~~~~~
+
+Level ``k`` (1 to 6) is TCMk. In bit vectors and register fields level ``k`` is index ``k - 1``
+(bit 0 is TCM1). Bit 1 of an overhead byte in G.709 is its most significant bit, so bit ``n`` of byte
+``b`` of word ``w`` is data bit ``319 - 8b - (n - 1)`` of that word.
+
+.. list-table:: Positions (G.709, clauses 15.8.2.1 and 15.8.2.2)
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Field
+     - Row, columns
+     - Word, bytes
+     - Note
+   * - SM TTI
+     - 1, 8
+     - 0, 7
+     -
+   * - PM&TCM
+     - 2, 3
+     - 102, 2
+     - Bit ``k`` (1 to 6) is DMtk, bit 7 DMp, bit 8 reserved
+   * - TCM ACT
+     - 2, 4
+     - 102, 3
+     - Passed on both sides
+   * - TCM6 (TTI, BIP-8, third byte)
+     - 2, 5-7
+     - 102, 4-6
+     -
+   * - TCM5
+     - 2, 8-10
+     - 102, 7-9
+     -
+   * - TCM4
+     - 2, 11-13
+     - 102, 10-12
+     -
+   * - TCM3
+     - 3, 1-3
+     - 204, 0-2
+     -
+   * - TCM2
+     - 3, 4-6
+     - 204, 3-5
+     -
+   * - TCM1
+     - 3, 7-9
+     - 204, 6-8
+     -
+   * - PM TTI
+     - 3, 10
+     - 204, 9
+     -
+
+.. list-table:: Third byte of a TCM field
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Data bits
+     - Field
+   * - 1-4
+     - 7:4
+     - BEI/BIAE. 0000 to 1000 count 0 to 8 BIP-8 violations, 1011 is BIAE, and every other value
+       counts as zero (G.709, table 15-6)
+   * - 5
+     - 3
+     - BDI
+   * - 6-8
+     - 2:0
+     - STAT: 000 no source (LTC), 001 in use, 010 in use with IAE, 011 and 100 reserved, 101
+       ODU-LCK, 110 ODU-OCI, 111 ODU-AIS
+
+Modes
+~~~~~
+
+Each level has a transmit mode, a receive mode and a delay measurement mode in its ``TCM_CTRLk``
+register (see the register map). The two directions of one level in this block are paired: the
+receive side feeds BEI, BIAE and BDI to the transmit side of the same level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Setting
+     - Value
+     - Behaviour
+   * - ``TX_MODE``
+     - 0 transparent
+     - The client's three bytes of the level pass unchanged
+   * -
+     - 1 source
+     - The block writes the level's three bytes in every frame (below)
+   * - ``RX_MODE``
+     - 0 transparent
+     - The three bytes pass, nothing is checked or reported, and the level's status reads zero
+   * -
+     - 1 monitor
+     - The level is checked and reported, its bytes pass, and it never acts
+   * -
+     - 2 sink
+     - The level is checked and reported, its three bytes leave toward the client as zero, and its
+       trail signal fail drives the enabled consequent actions
+   * -
+     - 3
+     - Reserved, acts as transparent
+   * - ``DM_MODE``
+     - 0 pass
+     - The client's DMtk bit passes
+   * -
+     - 1 loopback
+     - DMtk carries the bit received on this level (see `Delay measurement`_)
+   * -
+     - 2 originate
+     - DMtk carries the level's own measurement bit
+   * -
+     - 3
+     - Reserved, acts as pass
+
+On receive the block never changes a DMti bit, DMp, bit 8 or TCM ACT, whatever the modes. A level's
+modes take effect at the next frame boundary of their direction: a new mode is sampled with word 0
+of a frame and applies to the whole of that frame.
+
+Qualification
+~~~~~~~~~~~~~
+
+A received frame is qualified when its words 0, 102 and 204 and word 0 of the next frame arrive in
+that order, each in frame (IF), in multiframe (IM) and lane-aligned, none marked as the first word
+after a realignment, and both words 0 carry the FAS (F6 F6 F6 28 28 28 in bytes 0 to 5). The block
+reads the SM TTI byte from word 0, TCM6 to TCM4 and the PM&TCM byte from word 102, and TCM3 to TCM1
+and the PM TTI byte from word 204. It applies them all when word 0 of the next frame confirms the
+frame, and drops them when any of the four words fails.
+
+An unqualified frame counts nothing, and it leaves every persistence count, accepted value,
+looped-back DMti bit and trail trace count as it was. It ends a running delay measurement as failed.
+No byte of it goes to the trail trace acceptance.
+
+The rule is aimed at the first frames of a lane cut. Before OOF is declared the words are fill that
+repeats from frame to frame, and without the rule a fill pattern would be accepted as a STAT value, a
+DMti bit or a trace. The lane unit stops marking words as aligned within about 64 lane words of the
+first lane FAS miss, so the frame in which a cut starts after word 0 is the only one whose three words
+can all be marked aligned while 102 or 204 already carries fill. The next frame's word 0 then carries
+fill in place of the FAS, which is why the confirmation waits for it.
+
+Level source
+~~~~~~~~~~~~
+
+A level whose ``TX_MODE`` is source writes its three bytes in every frame, also while the frame
+carries ODU-AIS after a break or ODU-LCK, as the G.798 source does, so the far sink sees its tandem
+connection in use and reads the maintenance signal from the PM STAT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value written
+   * - TTI
+     - Byte ``MFAS[5:0]`` of the level's transmit trace, or 00 while that trace is not valid (see
+       `Trail trace`_)
+   * - BIP-8
+     - The BIP-8 of columns 15-3824 of the frame two before, as the SM BIP-8, inverted once when
+       ``INJECT`` asks for it (below)
+   * - BEI/BIAE
+     - 1011 while the paired receive level is a sink and declares IAE. Otherwise the BIP-8
+       violations (0 to 8) of the latest qualified frame checked by the paired receive level when it
+       is a sink, and 0000 when it is a monitor or transparent
+   * - BDI
+     - 1 while the paired receive level is a sink with ``BDI_EN`` set and declares trail signal fail
+   * - STAT
+     - 001, or 010 during a transmit break and in the 16 frames after it (below)
+
+The first two frames after reset carry BIP-8 00, as for SM. A transmit break is any word that
+reaches the level source with the break flag of the transmit grid (a misplaced client ``sof``, a
+client MFAS out of sequence, and the break from reset up to the first SMF start, see `Breaks`_).
+STAT carries 010 from the first word with the flag up to the end of the 16th frame after the last
+frame that held a flagged word. Frames here are counted by word 0 of the transmit grid. For example
+a client MFAS jump in frame 7 of an SMF flags words up to the next SMF start, so the STAT of every
+sourced level reads 010 from the jump to the end of frame 15 of the next SMF.
+
+The ``INJECT`` bits ``TCM1_BIP`` to ``TCM6_BIP`` invert the level's BIP-8 byte once, in the next
+frame whose BIP-8 byte of that level the source writes. A bit for a level that is not sourced waits
+until the level is sourced, and a datapath reset drops it. The BIP-8 of the SM and of every other
+level is not touched.
+
+Sink and monitor
+~~~~~~~~~~~~~~~~
+
+A monitor and a sink check a level alike. Only qualified frames are used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Item
+     - Rule
+   * - BIP-8
+     - The received BIP-8 byte of frame ``i + 2`` is compared with the receive calculator's BIP-8
+       of frame ``i``, and the differing bits (0 to 8) are the level's near-end count for that frame.
+       The check is skipped, with a count of 0, where the SM check is skipped (across a receive
+       realignment and for two frames after reset) and while the level declares LTC, AIS, LCK or OCI
+   * - BEI
+     - Values 1 to 8 of BEI/BIAE add to the level's far-end count. Values 9 to 15 count as 0. The
+       count pauses while BIAE, LTC, AIS, LCK or OCI is declared
+   * - BIAE
+     - Declared when BEI/BIAE is 1011 in 3 consecutive qualified frames, cleared when it is any
+       other value in 3 consecutive qualified frames
+   * - BDI
+     - Set and cleared after 5 consecutive qualified frames with the same value, as SM BDI
+   * - STAT
+     - A value is accepted when it arrives in 3 consecutive qualified frames. The accepted value
+       declares LTC (000), IAE (010), LCK (101), OCI (110) or AIS (111). The values 001, 011 and 100
+       declare none
+   * - TIM
+     - The level's trail trace mismatch from the trail trace unit (see `Trail trace`_)
+   * - Trail signal fail
+     - TSF = LTC or AIS or LCK or OCI or (TIM and ``TIM_ACT``) or LOF or LOM or loss of lane
+       alignment
+
+Before the first accepted value, and after a reset, the accepted STAT is 001 and no defect is
+declared.
+
+A sink acts on its trail signal fail with two enables of ``TCM_CTRLk``:
+
+- ``AIS_EN``: the client receives ODU-AIS while TSF is declared, through the same frame-aligned
+  squelch as the existing consequent actions (see `Overhead processing and consequent actions`_).
+- ``BDI_EN``: the paired level source sets BDI while TSF is declared.
+
+A monitor never acts and sends nothing back: it raises neither ODU-AIS nor BDI, and its paired source
+sends BEI 0000 and BDI 0. Its status, alarms and counters work as for a sink.
+
+Mode changes
+~~~~~~~~~~~~
+
+A receive mode change takes effect with word 0 of the next frame at the receive stage. The mode
+sampled with word 0 of a frame decides how that frame's bytes are used, also when word 0 of the next
+frame confirms it under a new mode. A level that
+enters monitor or sink from transparent starts from the reset state: accepted STAT 001, no LTC, IAE,
+LCK, OCI, AIS, BIAE or BDI, and all persistence counts at zero. Its first BIP-8 check is made on the
+first qualified frame after the change, because the calculator runs whatever the mode. It can
+therefore declare a defect at the earliest on the third qualified frame after the change, and BDI on
+the fifth. A change between monitor and sink keeps every accepted value and count, and only starts or
+stops the zeroing and the consequent actions. A level that returns to transparent clears its status,
+its TSF and its actions at that word 0.
+
+A transmit mode change takes effect with word 0 of the next frame at the transmit stage, so the three
+bytes of a level in one frame are either all the client's or all the source's.
+
+Delay measurement
+~~~~~~~~~~~~~~~~~
+
+Delay measurement follows G.709, clause 15.8.2.2. DMtk is a constant bit that the originating end
+inverts to start a two-way measurement, the far end loops it back, and the originating end counts
+frames until the new value returns. Each level has its own ``DM_MODE``.
+
+In loopback mode every transmitted frame carries the DMtk bit of the latest qualified received frame,
+as received, with no persistence filter, so the far end's figure never contains our filter. The bit
+is read whatever the level's receive mode, and it is 0 until the first qualified frame after reset.
+The looped-back bit changes when word 0 of the next frame confirms the received frame, and a frame
+whose word 102 leaves the transmit stage at least 2 cycles after that word 0 left the receive stage
+carries the new bit.
+
+In originate mode the level sends its own measurement bit, which is 0 after reset. A ``DM_START``
+command for level ``k`` is taken when the level's ``DM_MODE`` is originate and no measurement of
+that level is running. Taking it sets ``DM_RUNNING`` and clears ``DM_DONE``, ``DM_FAILED`` and the
+result. The bit is inverted from the next frame whose word 102 enters the transmit stage, which is
+frame 0 of the measurement, and keeps its new value after the measurement ends, as G.709 requires.
+
+The measurement counts transmit frames: the count is 0 at frame 0 and goes up by one in every cycle
+in which word 102 of a later frame leaves the transmit stage. The paired receive side watches the
+DMtk bit of every qualified frame. When word 102 of a frame with the new value leaves the receive
+stage and the qualified frame before it carried the old value, the count of that cycle is taken as
+the candidate, an increment in the same cycle included. The result is the candidate once three
+consecutive qualified frames, starting with the candidate frame, have carried the new value. A
+qualified frame with the old value before that drops the candidate, and the next frame with the new
+value takes a fresh one. The persistence therefore only confirms the figure and adds nothing to it.
+
+.. list-table:: End of a measurement
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event while running
+     - Result
+   * - Third consecutive qualified frame with the new value
+     - ``DM_DONE``, ``DM_RESULTk`` holds the candidate
+   * - An unqualified received frame, or LOF, LOM or loss of lane alignment declared
+     - ``DM_FAILED``, no result
+   * - The count would pass 65535 (the specification's limit, about 76 ms)
+     - ``DM_FAILED``, no result
+   * - ``DM_MODE`` of the level leaves originate
+     - ``DM_FAILED``, no result
+   * - Datapath reset
+     - The measurement is dropped and every status bit reads zero
+
+``DM_RUNNING``, ``DM_DONE`` and ``DM_FAILED`` are never set together. A done and a failed event each
+set their alarm bit once. A start is refused while the level's measurement runs, as the register map
+describes, and a start that reaches the datapath while the level is running or not in originate mode
+(after a configuration change in flight) is ignored and changes nothing.
+
+The count is fixed by port events, so a testbench can compute the expected result exactly. Let
+``t(f)`` be the cycle in which ``client_tx`` takes word 102 of transmit frame ``f`` of the transmit
+grid, with frame 0 as above, and let ``r`` be the cycle in which ``client_rx`` delivers word 102 of
+the received frame that gave the result. Then
+
+   result = number of frames ``f >= 1`` with ``t(f) + P_TX <= r - P_RX``
+
+.. list-table:: Pipeline offsets in the count
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Offset
+     - Cycles
+     - Path
+   * - ``P_TX``
+     - 24
+     - ``client_tx`` to the word leaving the transmit stage: frame generator 3, transmit security
+       layer 18 (``L + 2`` with ``L`` = 16), SM stage 1, TCM transmit stage 2
+   * - ``P_RX``
+     - 20
+     - The word leaving the receive stage to ``client_rx``: receive security layer 18, PM stage and
+       client output 2
+
+Both offsets are fixed in cycles, because no unit between the TCM stages and the client ports counts
+its delay in valid words. They change with the AES pipeline depth ``L``. The line side is left out
+because the lane transposes and the decoder count their delay in valid words. Frame 0 is seen at the
+far end as the first frame whose DMtk bit is inverted. For example, with 100 frames of line delay
+each way and the far end looping back, the result is 200 plus the share of the two blocks' pipelines
+and of the far end's wait for its next word 102, which is one to three frames.
+
+A lane cut at the far end's receive freezes its looped-back bit, so the far end keeps sending the old
+value during the cut. The originating end cannot tell this from delay. When the cut comes before the
+far end has seen the new value, the measurement completes after the far end recovers, and its result
+includes the outage. It never completes on a bit taken from fill.
+
+Trail trace
+-----------
+
+Every trail trace is the 64-byte multiframe of G.709, clause 15.2, carried one byte per frame with
+byte ``MFAS[5:0]`` in the frame whose MFAS is ``MFAS``: SAPI in bytes 0-15, DAPI in bytes 16-31 and
+operator-specific bytes in 32-63. The block sources the SM trace and the trace of every sourced TCM
+level, and it accepts the received traces of the SM, the PM and all six TCM levels. The tables sit in
+the datapath in RAM, and software reaches them through an indirect window in the register map.
+
+.. list-table:: Layers
+   :header-rows: 1
+   :widths: 12 18 35 35
+
+   * - Index
+     - Layer
+     - Transmit
+     - Receive
+   * - 0
+     - SM
+     - Sent in every frame
+     - Accepted, TIM
+   * - 1
+     - PM
+     - None, the client's PM TTI passes
+     - Accepted, TIM
+   * - 2 to 7
+     - TCM1 to TCM6
+     - Sent while the level is sourced
+     - Accepted, TIM
+
+.. list-table:: Tables
+   :header-rows: 1
+   :widths: 20 15 20 45
+
+   * - Table
+     - ``TABLE``
+     - Bytes per layer
+     - Written by
+   * - Transmit
+     - 0
+     - 64
+     - Software (layers 0 and 2 to 7)
+   * - Expected
+     - 1
+     - 32 (SAPI, DAPI)
+     - Software (layers 0 to 7)
+   * - Accepted
+     - 2
+     - 64
+     - The acceptance only, read-only to software
+
+Transmit
+~~~~~~~~
+
+The bytes of a frame are fetched by the MFAS that the frame generator takes from the client for that
+frame at word 0. The fetch is made before that word reaches the SM TTI position, so every transmitted
+frame with MFAS ``m`` carries byte ``m[5:0]`` of each sourced trace, also across a client MFAS jump.
+For example, after a jump from MFAS 7 to 32 the frame with MFAS 32 carries byte 32 of every trace. A
+layer whose transmit table is not valid sends 00 in every frame, which is the release 1.0 SM
+behaviour.
+
+Each frame carries its bytes as they stood in the table when that frame's fetch was made. A
+``TTI_WRITE`` that lands in the cycle of a fetch of the same byte lands after it, so the fetch reads
+the old byte. When software rewrites a trace in mid-multiframe, the bytes ahead of the current MFAS
+go out new in the same multiframe and those behind it go out new from the next one, so the far end
+sees one multiframe that mixes the two traces and accepts the new trace at the end of the third
+multiframe sent wholly after the last write. ``TTI_VALIDATE`` and ``TTI_INVALIDATE`` take effect from
+the next fetch in the same way.
+
+Acceptance
+~~~~~~~~~~
+
+Only bytes of qualified frames (see `Qualification`_) are taken, all eight layers in every such
+frame, whatever the levels' modes. A multiframe is complete when its 64 frames, MFAS[5:0] = 0 to 63,
+were all qualified and came with consecutive MFAS values. A complete multiframe that equals the one
+before it byte for byte extends a run, and any other complete multiframe starts a new run of one. An
+incomplete multiframe ends the run, so the next complete one starts from one again. At the end of
+every complete multiframe that makes the run three or longer, the multiframe becomes the layer's
+accepted trace, the layer's ``RX_VALID`` bit sets, and TIM is evaluated.
+
+So a stable trace is accepted again at the end of every multiframe, and a change of trace is accepted
+at the end of the third complete multiframe that carries it. The candidate and accepted copies swap by
+a pointer. A window read of the accepted table returns the copy accepted in the cycle of its RAM
+read, so software that reads a trace while it changes can see bytes of both, and should read it twice
+and compare.
+
+TIM
+~~~
+
+The expected table holds the SAPI in bytes 0-15 and the DAPI in bytes 16-31 of each layer. TIM is
+evaluated at each acceptance by comparing the accepted trace with the expected bytes that the layer's
+``TIM_MODE`` selects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - ``TIM_MODE``
+     - Compared
+     - Note
+   * - 0
+     - Nothing
+     - TIM reads 0
+   * - 1
+     - SAPI, bytes 0-15
+     -
+   * - 2
+     - DAPI, bytes 16-31
+     -
+   * - 3
+     - SAPI and DAPI
+     -
+
+TIM is declared when any compared byte differs and cleared when all are equal. The evaluation is made
+only while the expected table and the accepted trace are both valid and the mode is not 0, and in
+any other state TIM reads 0 and the last result is dropped. An accepted trace whose compared bytes
+are all zero, which is what a source sends while its table is not valid, gives no TIM, so a far end
+that has just been reset does not squelch our client while software reloads it. A change of
+``TIM_MODE`` or of the expected bytes therefore shows at the end of the next complete multiframe of
+a stable trace, at most 64 frames after the change has landed plus one multiframe.
+
+.. list-table:: TIM actions
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Layer
+     - Enable
+     - Action while TIM is declared
+   * - SM
+     - ``SM_TTI_CTRL.TIM_ACT``
+     - ODU-AIS to the client and SM BDI to the far end
+   * - PM
+     - ``PM_TTI_CTRL.TIM_ACT``
+     - ODU-AIS to the client
+   * - TCMk
+     - ``TCM_CTRLk.TIM_ACT``
+     - TIM counts toward the level's trail signal fail, and the sink's enables act on it
+
+Validity
+~~~~~~~~
+
+The RAM keeps its contents through every reset, so each table's validity is held in reset flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Bit
+     - Set by
+     - Cleared by
+   * - ``TX_VALID``, per transmit layer
+     - ``TTI_VALIDATE`` of table 0
+     - ``TTI_INVALIDATE`` of table 0, datapath reset
+   * - ``EXP_VALID``, per layer
+     - ``TTI_VALIDATE`` of table 1
+     - ``TTI_INVALIDATE`` of table 1, datapath reset
+   * - ``RX_VALID``, per layer
+     - The first acceptance
+     - Datapath reset
+
+A ``TTI_WRITE`` leaves the valid bit as it is, so software can rewrite a live trace. After a datapath
+reset the cleared ``TX_VALID`` and ``EXP_VALID`` bits are the reload status: the layers send 00 and
+report no TIM until software has written and validated their tables again, as it reloads the keys.
+A management reset alone leaves the tables and every valid bit as they are.
+
+Window
+~~~~~~
+
+Software names an entry with ``TTI_ADDR`` (table, layer, byte) and issues ``TTI_WRITE``,
+``TTI_READ``, ``TTI_VALIDATE`` or ``TTI_INVALIDATE`` through ``CMD``. The commands use the command
+crossing and run one at a time. The unit serves the transmit fetches first, then the received bytes,
+and the window last, one RAM access per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Access
+     - Result in ``TTI_RDATA``
+   * - Read of table 0 or 1
+     - The byte as stored, corrected, with ``VALID`` the layer's valid bit. After a datapath reset this
+       is the byte written before the reset, with ``VALID`` 0
+   * - Read of table 2
+     - The byte of the accepted copy with ``VALID`` set, or 00 with ``VALID`` clear while
+       ``RX_VALID`` is clear (no RAM read is made then)
+   * - Read of an uncorrectable word
+     - 00 with ``UNCORR`` set
+   * - Write
+     - ``TTI_RDATA`` is not changed
+
+A read completes, and ``CMD_BUSY`` clears, only once ``TTI_RDATA`` holds its result.
+
+Table ECC
+~~~~~~~~~
+
+Each RAM word holds three bytes of one layer with six SECDED check bits: byte ``b`` of a layer sits
+in word ``b / 3`` (rounded down) with the other bytes of that word, so a 64-byte layer takes 22 words,
+the last holding byte 63 alone, and a 32-byte expected layer takes 11. Writing one byte is a
+read-modify-write of its word. A single error is corrected where it is read, and a read-modify-write
+writes the word back clean.
+
+Every read that finds a single error adds one to ``CNT_TTI_ECC_CORR`` and sets the
+``TTI_ECC_SINGLE`` alarm. Every read that finds an uncorrectable word adds one to
+``CNT_TTI_ECC_UNCORR`` and sets ``TTI_ECC_DOUBLE``. The reads of the transmit table are exactly one
+per fetch of a valid layer (each byte of a sourced layer once per multiframe of 64 frames) and one
+per window access. The expected table and the received copies are read at the unit's own pace, so
+their counts are not fixed by the specification beyond growing while an error stays. The unit
+reads no word of a received copy that it has not written since the datapath reset, and no transmit
+word of a layer that is not valid, so a RAM never written counts nothing unless software reads it
+through the window.
+
+.. list-table:: Uncorrectable word
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Read by
+     - Effect
+   * - Transmit fetch
+     - The fetched byte is sent as 00
+   * - Received byte
+     - The layer's multiframe is incomplete, so its run restarts
+   * - TIM evaluation
+     - TIM keeps its state for that evaluation
+   * - Window read
+     - 00 with ``UNCORR`` set
+   * - Window write
+     - The addressed byte is written and the other two bytes of the word are written back as read,
+       so to repair a word software rewrites all three of its bytes
+
+The ``INJECT`` bits ``TTI_ECC_SINGLE`` and ``TTI_ECC_DOUBLE`` arm one error for the next
+``TTI_WRITE``, which stores its word with bit 7 (single) or bits 7 and 6 (double) of the word's first
+byte inverted after the check bits are computed. Both bits together act as a double error. The armed
+error waits for the write as long as it takes, and a datapath reset drops it. The error stays in the
+RAM until the word is written again. For example, with a double error armed, a write of byte 4 of
+the SM transmit trace leaves word 1 (bytes 3, 4 and 5) uncorrectable: the SM TTI bytes 3 to 5 leave
+as 00 in every multiframe, each of those fetches adds one to ``CNT_TTI_ECC_UNCORR``, and window
+reads of those bytes return ``UNCORR``.
+
+Resets of levels and tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Item
+     - Datapath reset (``rst_n``) alone
+     - Management reset (``presetn``) alone
+   * - Level receive state (accepted values, persistence, defects, TSF, actions)
+     - Cleared, every level starts as after a mode change from transparent
+     - Kept, the datapath runs on
+   * - Delay measurement
+     - Dropped, the originated bits return to 0 and the status and result read zero
+     - Kept, a running measurement goes on
+   * - Table contents in RAM
+     - Kept
+     - Kept
+   * - ``TX_VALID``, ``EXP_VALID``
+     - Cleared
+     - Kept
+   * - ``RX_VALID``, runs and TIM
+     - Cleared. A stable trace is accepted again at the end of the third complete multiframe after
+       the hold ends
+     - Kept
+   * - Armed ``INJECT`` of a table or level
+     - Dropped
+     - Kept
+   * - ``TCM_CTRLk``, ``SM_TTI_CTRL``, ``PM_TTI_CTRL``
+     - Kept and handed over again with the configuration set
+     - Reset to 0 in the register map, while the datapath keeps its copy until the next handoff
+   * - ``TTI_ADDR``, ``TTI_WDATA``, ``TTI_RDATA``
+     - Kept
+     - Reset to 0
+
+A window command refused during the reset and its release follows the register map's rules
+(``DP_READY`` and the edges after ``presetn``). The first ``TTI_READ`` accepted after a datapath reset
+returns a transmit or expected byte as it was written before the reset with ``VALID`` 0, and 00 with
+``VALID`` 0 from the accepted table. The first ``TTI_READ`` accepted after a management reset returns
+the byte and its valid bit unchanged by the reset.
 
 Latency
 -------
