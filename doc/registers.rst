@@ -129,6 +129,241 @@ Register map
      - RO
      - 0
      - Transmit counters and receive replay floors in the snapshot bank (below)
+   * - 0x200
+     - ``TCM_CTRL1``
+     - RW
+     - 0x00000000
+     - Modes and actions of TCM1 (below)
+   * - 0x204
+     - ``TCM_CTRL2``
+     - RW
+     - 0x00000000
+     - Modes and actions of TCM2 (below)
+   * - 0x208
+     - ``TCM_CTRL3``
+     - RW
+     - 0x00000000
+     - Modes and actions of TCM3 (below)
+   * - 0x20C
+     - ``TCM_CTRL4``
+     - RW
+     - 0x00000000
+     - Modes and actions of TCM4 (below)
+   * - 0x210
+     - ``TCM_CTRL5``
+     - RW
+     - 0x00000000
+     - Modes and actions of TCM5 (below)
+   * - 0x214
+     - ``TCM_CTRL6``
+     - RW
+     - 0x00000000
+     - Modes and actions of TCM6 (below)
+   * - 0x218
+     - ``SM_TTI_CTRL``
+     - RW
+     - 0x00000000
+     - SM trail trace TIM mode and action
+   * - 0x21C
+     - ``PM_TTI_CTRL``
+     - RW
+     - 0x00000000
+     - PM trail trace TIM mode and action
+   * - 0x220
+     - ``TTI_ADDR``
+     - RW
+     - 0x00000000
+     - Trail trace window address (below)
+   * - 0x224
+     - ``TTI_WDATA``
+     - RW
+     - 0x00000000
+     - Byte for the next ``TTI_WRITE`` in bits 7:0
+   * - 0x228
+     - ``TTI_RDATA``
+     - RO
+     - 0x00000000
+     - Result of the last ``TTI_READ``
+   * - 0x22C
+     - ``TTI_STATUS``
+     - RO
+     - 0x00000000
+     - Trail trace valid bits and TIM per layer
+   * - 0x230
+     - ``TCM_STATUS1``
+     - RO
+     - 0x00000000
+     - Live status of TCM1
+   * - 0x234
+     - ``TCM_STATUS2``
+     - RO
+     - 0x00000000
+     - Live status of TCM2
+   * - 0x238
+     - ``TCM_STATUS3``
+     - RO
+     - 0x00000000
+     - Live status of TCM3
+   * - 0x23C
+     - ``TCM_STATUS4``
+     - RO
+     - 0x00000000
+     - Live status of TCM4
+   * - 0x240
+     - ``TCM_STATUS5``
+     - RO
+     - 0x00000000
+     - Live status of TCM5
+   * - 0x244
+     - ``TCM_STATUS6``
+     - RO
+     - 0x00000000
+     - Live status of TCM6
+   * - 0x250
+     - ``DM_RESULT1``
+     - RO
+     - 0x00000000
+     - Delay measurement result of TCM1 in frames, bits 15:0
+   * - 0x254
+     - ``DM_RESULT2``
+     - RO
+     - 0x00000000
+     - Delay measurement result of TCM2 in frames, bits 15:0
+   * - 0x258
+     - ``DM_RESULT3``
+     - RO
+     - 0x00000000
+     - Delay measurement result of TCM3 in frames, bits 15:0
+   * - 0x25C
+     - ``DM_RESULT4``
+     - RO
+     - 0x00000000
+     - Delay measurement result of TCM4 in frames, bits 15:0
+   * - 0x260
+     - ``DM_RESULT5``
+     - RO
+     - 0x00000000
+     - Delay measurement result of TCM5 in frames, bits 15:0
+   * - 0x264
+     - ``DM_RESULT6``
+     - RO
+     - 0x00000000
+     - Delay measurement result of TCM6 in frames, bits 15:0
+   * - 0x270
+     - ``TTI_ALARM``
+     - W1C
+     - 0x00000000
+     - Sticky trail trace alarms
+   * - 0x274
+     - ``TTI_IRQ_EN``
+     - RW
+     - 0x00000000
+     - Interrupt enable, one bit per ``TTI_ALARM`` bit
+   * - 0x278
+     - ``TCM_IRQ_EN``
+     - RW
+     - 0x00000000
+     - Interrupt enable, one bit per ``TCM_ALARMk`` bit, for all six levels
+   * - 0x280
+     - ``TCM_ALARM1``
+     - W1C
+     - 0x00000000
+     - Sticky alarms of TCM1
+   * - 0x284
+     - ``TCM_ALARM2``
+     - W1C
+     - 0x00000000
+     - Sticky alarms of TCM2
+   * - 0x288
+     - ``TCM_ALARM3``
+     - W1C
+     - 0x00000000
+     - Sticky alarms of TCM3
+   * - 0x28C
+     - ``TCM_ALARM4``
+     - W1C
+     - 0x00000000
+     - Sticky alarms of TCM4
+   * - 0x290
+     - ``TCM_ALARM5``
+     - W1C
+     - 0x00000000
+     - Sticky alarms of TCM5
+   * - 0x294
+     - ``TCM_ALARM6``
+     - W1C
+     - 0x00000000
+     - Sticky alarms of TCM6
+   * - 0x300
+     - ``CNT_TCM1_BIP``
+     - RO
+     - 0
+     - Near-end BIP-8 violations of TCM1, in the snapshot bank
+   * - 0x304
+     - ``CNT_TCM1_BEI``
+     - RO
+     - 0
+     - Far-end BEI of TCM1, in the snapshot bank
+   * - 0x308
+     - ``CNT_TCM2_BIP``
+     - RO
+     - 0
+     - Near-end BIP-8 violations of TCM2, in the snapshot bank
+   * - 0x30C
+     - ``CNT_TCM2_BEI``
+     - RO
+     - 0
+     - Far-end BEI of TCM2, in the snapshot bank
+   * - 0x310
+     - ``CNT_TCM3_BIP``
+     - RO
+     - 0
+     - Near-end BIP-8 violations of TCM3, in the snapshot bank
+   * - 0x314
+     - ``CNT_TCM3_BEI``
+     - RO
+     - 0
+     - Far-end BEI of TCM3, in the snapshot bank
+   * - 0x318
+     - ``CNT_TCM4_BIP``
+     - RO
+     - 0
+     - Near-end BIP-8 violations of TCM4, in the snapshot bank
+   * - 0x31C
+     - ``CNT_TCM4_BEI``
+     - RO
+     - 0
+     - Far-end BEI of TCM4, in the snapshot bank
+   * - 0x320
+     - ``CNT_TCM5_BIP``
+     - RO
+     - 0
+     - Near-end BIP-8 violations of TCM5, in the snapshot bank
+   * - 0x324
+     - ``CNT_TCM5_BEI``
+     - RO
+     - 0
+     - Far-end BEI of TCM5, in the snapshot bank
+   * - 0x328
+     - ``CNT_TCM6_BIP``
+     - RO
+     - 0
+     - Near-end BIP-8 violations of TCM6, in the snapshot bank
+   * - 0x32C
+     - ``CNT_TCM6_BEI``
+     - RO
+     - 0
+     - Far-end BEI of TCM6, in the snapshot bank
+   * - 0x330
+     - ``CNT_TTI_ECC_CORR``
+     - RO
+     - 0
+     - Corrected trail trace table words, in the snapshot bank
+   * - 0x334
+     - ``CNT_TTI_ECC_UNCORR``
+     - RO
+     - 0
+     - Uncorrectable trail trace table words, in the snapshot bank
 
 CTRL
 ~~~~
@@ -174,7 +409,8 @@ CTRL
      - 0
      - Requested active transmit key slot
 
-The configuration registers (``CTRL`` to ``RX_AID``) are copied to the datapath together. A write sets
+The configuration registers (``CTRL`` to ``RX_AID``, and ``TCM_CTRL1`` to ``PM_TTI_CTRL``) are copied
+to the datapath together. A write sets
 ``CFG_BUSY`` in ``STATUS`` and starts a request and acknowledge handshake that hands the whole set over
 in one ``clk`` cycle. Writes during a handoff are taken and cause one more handoff when it completes,
 so the datapath always ends up with the latest values. A handoff takes about seven ``pclk`` cycles.
@@ -205,15 +441,33 @@ Commands
    * - 3
      - ``ZEROIZE``
      - Clear the key staging and ``LOAD_CTR`` at once, and clear both slots of both directions
+   * - 4
+     - ``TTI_WRITE``
+     - Write ``TTI_WDATA`` into the trail trace entry that ``TTI_ADDR`` names
+   * - 5
+     - ``TTI_READ``
+     - Read the entry that ``TTI_ADDR`` names into ``TTI_RDATA``
+   * - 6
+     - ``TTI_VALIDATE``
+     - Set the valid bit of the table and layer that ``TTI_ADDR`` names
+   * - 7
+     - ``TTI_INVALIDATE``
+     - Clear that valid bit
    * - 8
      - ``KEY_DIR``
      - 0 for transmit, 1 for receive (key load only)
    * - 9
      - ``KEY_SLOT``
      - Slot 0 or 1 (key load only)
+   * - 10
+     - ``DM_START``
+     - Start a delay measurement on level ``DM_LEVEL``
+   * - 14:12
+     - ``DM_LEVEL``
+     - Level 1 to 6 (delay measurement start only)
 
-Exactly one of ``CMD`` bits 3:0 must be set. ``INJECT`` takes any nonzero combination of the bits below,
-and each bit set gives one pulse to its unit, all in the same ``clk`` cycle.
+Exactly one of ``CMD`` bits 7:0 and 10 must be set. ``INJECT`` takes any nonzero combination of the
+bits below, and each bit set gives one pulse to its unit, all in the same ``clk`` cycle.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +509,16 @@ and each bit set gives one pulse to its unit, all in the same ``clk`` cycle.
    * - 10
      - ``SRX_ECC_DOUBLE``
      - One double-bit error in the next valid word of the receive security delay buffer
+   * - 11
+     - ``TTI_ECC_SINGLE``
+     - One single-bit error in the word stored by the next ``TTI_WRITE``
+   * - 12
+     - ``TTI_ECC_DOUBLE``
+     - One double-bit error in the word stored by the next ``TTI_WRITE``
+   * - 18:13
+     - ``TCM_BIP``
+     - One bit per level (bit 13 is TCM1): the next BIP-8 byte that the level source writes is
+       inverted
 
 A deskew buffer error (bits 3 and 4) goes into the next word written for physical lane 0 once lane
 alignment is declared, and it is counted when that word is read. If lane alignment ends before then,
@@ -265,7 +529,12 @@ A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect w
 
 - ``CMD_BUSY`` is set (the previous command is still in flight)
 - ``DP_READY`` is clear (the datapath is in reset or has just left it)
-- ``CMD`` has none or more than one of bits 3:0 set, or ``INJECT`` is zero in bits 10:0
+- ``CMD`` has none or more than one of bits 7:0 and 10 set, or ``INJECT`` is zero in bits 18:0
+- a trail trace command while ``TTI_ADDR`` names no entry: ``TABLE`` 3, layer 1 (PM) of the
+  transmit table, or a byte above 31 of the expected table
+- ``TTI_WRITE``, ``TTI_VALIDATE`` or ``TTI_INVALIDATE`` of table 2 (the accepted traces are read-only)
+- ``DM_START`` with ``DM_LEVEL`` 0 or 7, or for a level whose ``TCM_CTRLk.DM_MODE`` is not originate
+  or whose ``TCM_STATUSk.DM_RUNNING`` reads set
 - a transmit key load names the slot shown in ``TX_SLOT_ACTIVE`` while that slot is ready (an empty
   active slot, after zeroize or a datapath reset, can be loaded)
 - a transmit key load names the other transmit slot while ``TX_SLOT_DRAIN`` is set
@@ -558,6 +827,9 @@ cycle apart set the bit even when the first was just cleared. ``irq`` is registe
    * - 27
      - ``SRX_ECC_DOUBLE``
      - Uncorrectable error in the receive security delay buffer
+   * - 28
+     - ``TCM``
+     - Any bit of ``TCM_ALARM1`` to ``TCM_ALARM6`` or ``TTI_ALARM`` (read-only summary)
 
 Counters and the snapshot bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -670,6 +942,253 @@ With ``SNAPSHOT_CLEAR`` the count in the bank plus the count at the next snapsho
 single running counter would have shown, so nothing is lost across a clear. For example, with one event
 in every cycle and a clear at cycle 100, the bank reads 100 and a snapshot at cycle 150 reads 50.
 
+TCM and trail trace
+~~~~~~~~~~~~~~~~~~~
+
+The TCM levels and the trail trace tables have their own registers at 0x200 and up, and their
+counters at 0x300 and up in the snapshot bank. ``TCM_CTRL1`` to ``PM_TTI_CTRL`` belong to the
+configuration set. The status registers come from the datapath through two-flop synchronizers, lag it
+by two or three ``pclk`` cycles and read zero while ``DP_READY`` is clear, as the datapath fields of
+``STATUS`` do. The rules are in the specification's sections on tandem connection monitoring and
+trail trace.
+
+.. list-table:: ``TCM_CTRLk``
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - ``TX_MODE``
+     - 0
+     - 0 transparent, 1 source
+   * - 2:1
+     - ``RX_MODE``
+     - 0
+     - 0 transparent, 1 monitor, 2 sink, 3 reserved (acts as transparent)
+   * - 5:4
+     - ``DM_MODE``
+     - 0
+     - 0 pass, 1 loopback, 2 originate, 3 reserved (acts as pass)
+   * - 8
+     - ``AIS_EN``
+     - 0
+     - Sink only: ODU-AIS to the client during trail signal fail
+   * - 9
+     - ``BDI_EN``
+     - 0
+     - Sink only: BDI from the level's transmit source during trail signal fail
+   * - 10
+     - ``TIM_ACT``
+     - 0
+     - The level's TIM counts toward its trail signal fail
+   * - 13:12
+     - ``TIM_MODE``
+     - 0
+     - 0 off, 1 SAPI, 2 DAPI, 3 SAPI and DAPI
+
+``SM_TTI_CTRL`` and ``PM_TTI_CTRL`` hold ``TIM_ACT`` (bit 10) and ``TIM_MODE`` (13:12) of the SM and
+PM layers, with the same codes. SM ``TIM_ACT`` sends ODU-AIS to the client and SM BDI to the far end
+during SM TIM, and PM ``TIM_ACT`` sends ODU-AIS to the client during PM TIM.
+
+Trail trace window
+^^^^^^^^^^^^^^^^^^
+
+.. list-table:: ``TTI_ADDR``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 5:0
+     - ``BYTE``
+     - Byte of the trace, 0 to 63 (0 to 31 in the expected table)
+   * - 10:8
+     - ``LAYER``
+     - 0 SM, 1 PM, 2 to 7 TCM1 to TCM6
+   * - 13:12
+     - ``TABLE``
+     - 0 transmit, 1 expected, 2 accepted (3 is refused)
+
+.. list-table:: ``TTI_RDATA``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``DATA``
+     - The byte read, 00 when ``UNCORR`` is set or the accepted trace is not valid
+   * - 8
+     - ``VALID``
+     - The valid bit of the table and layer read
+   * - 9
+     - ``UNCORR``
+     - The word read was uncorrectable
+
+Only ``TTI_READ`` changes ``TTI_RDATA``. The command keeps ``CMD_BUSY`` set until the result is in
+``TTI_RDATA``, so the first read of ``TTI_RDATA`` after ``CMD_BUSY`` has cleared returns it. While
+``CMD_BUSY`` is set, ``TTI_RDATA`` can be read and holds the previous result. ``TTI_WRITE``,
+``TTI_VALIDATE`` and ``TTI_INVALIDATE`` keep ``CMD_BUSY`` set until they have been carried out, so a
+command written after ``CMD_BUSY`` clears sees their effect. A window access waits in the datapath
+for at most a few cycles behind the transmit fetches and received bytes of the trail trace unit, so
+its time is set by the command crossing, as for any other command.
+
+.. list-table:: ``TTI_STATUS``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``TX_VALID``
+     - Bit ``n`` set when the transmit table of layer ``n`` is valid (bit 1, PM, reads 0)
+   * - 15:8
+     - ``EXP_VALID``
+     - Bit ``8 + n`` set when the expected table of layer ``n`` is valid
+   * - 23:16
+     - ``RX_VALID``
+     - Bit ``16 + n`` set once layer ``n`` has an accepted trace
+   * - 31:24
+     - ``TIM``
+     - Bit ``24 + n`` set while layer ``n`` declares TIM
+
+After a datapath reset ``TX_VALID`` and ``EXP_VALID`` read zero, which is the request to reload the
+tables. For example, to send an SM trace, write each byte ``b`` (0 to 63) with ``TTI_ADDR`` = ``b``,
+``TTI_WDATA`` = the byte and ``CMD`` = 0x00000010, waiting for ``CMD_BUSY`` to clear each time, and
+then validate it with ``TTI_ADDR`` = 0 and ``CMD`` = 0x00000040. To read byte 20 of the accepted
+TCM2 trace, write ``TTI_ADDR`` = 0x00002314 and ``CMD`` = 0x00000020, wait for ``CMD_BUSY`` to clear
+and read ``TTI_RDATA``.
+
+Level status and delay measurement
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table:: ``TCM_STATUSk``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``LTC``
+     - Accepted STAT 000
+   * - 1
+     - ``AIS``
+     - Accepted STAT 111
+   * - 2
+     - ``LCK``
+     - Accepted STAT 101
+   * - 3
+     - ``OCI``
+     - Accepted STAT 110
+   * - 4
+     - ``IAE``
+     - Accepted STAT 010
+   * - 5
+     - ``BIAE``
+     - Far-end BIAE, BEI/BIAE 1011 in three consecutive frames
+   * - 6
+     - ``BDI``
+     - Far-end BDI, set and cleared after five consecutive frames
+   * - 7
+     - ``TIM``
+     - Trail trace mismatch of the level (whatever ``TIM_ACT``)
+   * - 8
+     - ``TSF``
+     - Trail signal fail
+   * - 9
+     - ``DM_RUNNING``
+     - A delay measurement runs
+   * - 10
+     - ``DM_DONE``
+     - The last measurement gave a result, in ``DM_RESULTk``
+   * - 11
+     - ``DM_FAILED``
+     - The last measurement failed
+
+Bits 8:0 read zero while the level's ``RX_MODE`` is transparent. ``DM_RESULTk`` reads the result in
+bits 15:0 while ``DM_DONE`` reads set, and zero otherwise. The datapath holds the result steady from
+before ``DM_DONE`` sets until the next start, so the register map can take it then. The datapath sets
+``DM_RUNNING`` in the cycle in which it takes a start, so from the first access that reads
+``CMD_BUSY`` clear after an accepted ``DM_START``, ``TCM_STATUSk`` shows that measurement running or
+ended. A start is refused with ``pslverr`` as `Commands`_ lists. For example, to measure on TCM1,
+write 0x00000020 (originate) to ``TCM_CTRL1``, wait for ``CFG_BUSY`` to clear, write 0x00001400 to
+``CMD``, poll ``TCM_STATUS1`` until ``DM_DONE`` or ``DM_FAILED`` sets and read ``DM_RESULT1``.
+
+Alarms and counters
+^^^^^^^^^^^^^^^^^^^
+
+``TCM_ALARMk`` and ``TTI_ALARM`` follow the rules of ``ALARM``: sticky, cleared by writing 1, a
+defect bit set in every ``pclk`` cycle in which its defect shows while ``DP_READY`` is set, an event
+bit set by each event. ``ALARM`` bit 28 is the OR of every bit of ``TCM_ALARM1`` to ``TCM_ALARM6`` and
+``TTI_ALARM``. It cannot be cleared on its own and clears when they are all clear. ``irq`` is high
+while any bit of ``ALARM & IRQ_EN``, of ``TCM_ALARMk & TCM_IRQ_EN`` for any ``k`` or of
+``TTI_ALARM & TTI_IRQ_EN`` is set, so with ``IRQ_EN`` bit 28 set every TCM alarm raises ``irq``
+whatever its own enable.
+
+.. list-table:: ``TCM_ALARMk``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Set by
+   * - 8:0
+     - ``LTC`` to ``TSF``
+     - The ``TCM_STATUSk`` bit of the same position
+   * - 10
+     - ``DM_DONE``
+     - A measurement gave a result
+   * - 11
+     - ``DM_FAILED``
+     - A measurement failed
+
+.. list-table:: ``TTI_ALARM``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Set by
+   * - 7:0
+     - ``TIM``
+     - Bit ``n`` while layer ``n`` declares TIM
+   * - 8
+     - ``ECC_SINGLE``
+     - A corrected read of a trail trace table word
+   * - 9
+     - ``ECC_DOUBLE``
+     - An uncorrectable read of a trail trace table word
+
+The counters below sit in the snapshot bank with the others and follow its rules: 32 bits,
+saturating, copied by ``SNAPSHOT`` and cleared by ``SNAPSHOT_CLEAR`` in the same ``clk`` cycle.
+
+.. list-table:: TCM counters
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x300 + 8(k-1)
+     - ``CNT_TCMk_BIP``
+     - Near-end BIP-8 violations (bits) of level ``k``, monitor or sink
+   * - 0x304 + 8(k-1)
+     - ``CNT_TCMk_BEI``
+     - Far-end BEI of level ``k``, monitor or sink
+   * - 0x330
+     - ``CNT_TTI_ECC_CORR``
+     - Reads of a trail trace table word with a corrected error
+   * - 0x334
+     - ``CNT_TTI_ECC_UNCORR``
+     - Reads of an uncorrectable trail trace table word
+
 Resets
 ~~~~~~
 
@@ -711,6 +1230,12 @@ reset of one domain alone does.
    * - Event in flight to ``ALARM``
      - Lost
      - May still set its alarm bit in the first cycles after the reset
+   * - TCM and trail trace registers
+     - Kept. Tables, valid bits and level state in the datapath are cleared as the specification's
+       reset table for levels and tables gives
+     - ``TCM_CTRLk``, ``SM_TTI_CTRL``, ``PM_TTI_CTRL``, ``TTI_ADDR``, ``TTI_WDATA``, ``TTI_RDATA``,
+       the TCM and trail trace alarms and enables return to zero. The tables, valid bits and levels
+       are kept
 
 The block takes each reset release on the second edge of that domain's clock. ``DP_READY`` clears as
 soon as ``rst_n`` asserts and sets on the second ``pclk`` edge after both resets have been released
