@@ -8,16 +8,20 @@ the management unit sees the 100 MHz APB clock.
 
 .. code-block:: text
 
-                +------------------------------- kd_otne --------------------------------+
-   client_tx -->| kd_frm txgen > kd_sec_tx > kd_ohp SM > kd_fenc > kd_frm scr > kd_ltx  |--> line_tx
-                |               kd_aes, kd_ghs     ^ BEI/BDI                    | NE ^ FE |
-   client_rx <--| kd_ohp PM < kd_sec_rx < kd_ohp SM < kd_fdec < kd_frm rx < kd_lrx <---- |<-- line_rx
-                |               kd_aes, kd_ghs                                          |
-   apb, irq <-->| kd_mgt: registers, key staging, counters and snapshot, sticky alarms  |
-                +-----------------------------------------------------------------------+
+                +------------------------------------- kd_otne --------------------------------------+
+   client_tx -->| kd_frm txgen > kd_sec_tx > kd_ohp SM > kd_tcm > kd_fenc > kd_frm scr > kd_ltx      |--> line_tx
+                |          |                        ^       ^ TTI                       | NE ^ FE    |
+                |          |     kd_aes, kd_ghs BEI/BDI     |                           |      |     |
+                |          +-- MFAS --> kd_tti -------------+                           |      |     |
+                |                    TTI ^  v TIM                                       |      |     |
+   client_rx <--| kd_ohp PM < kd_sec_rx < kd_tcm < kd_ohp SM < kd_fdec < kd_frm rx < kd_lrx <----    |<-- line_rx
+                |               kd_aes, kd_ghs                                                       |
+   apb, irq <-->| kd_mgt: registers, key staging, counters and snapshot, sticky alarms               |
+                +------------------------------------------------------------------------------------+
 
-The two chains share nothing except the backward defect report (receive SM to transmit SM) and the
-loopbacks. Each direction has its own security controller, AES pipelines, GHASH engine and key slots.
+The two chains share nothing except the backward defect reports (receive SM to transmit SM, and
+each receive TCM level to its transmit source), the trail trace unit and the loopbacks. Each
+direction has its own security controller, AES pipelines, GHASH engine and key slots.
 
 How a word travels
 ------------------
@@ -94,6 +98,46 @@ the floor moves only on a passing tag. A forged or miscorrected header therefore
 two and never locks the link out. Each slot has its own transmit counter, so switching keys never
 confuses the counter prediction.
 
+Tandem connection monitoring
+----------------------------
+
+Two units carry the six TCM levels and the trail traces. ``kd_tcm`` has one in-line stage on each
+side, two cycles deep. The transmit stage sits between the SM stage and the encoder, so it sees the
+ciphertext, and writes the fields of the sourced levels, their DMti bits and the SM TTI byte. The
+receive stage sits between the SM check and the receive security controller, reads every TCM field,
+the PM&TCM byte and the SM and PM TTI bytes, and zeroes the fields of the levels it terminates. TCM
+fields are outside both the AAD and the BIP-8 area, so neither stage touches anything the other units
+rely on. The BIP-8 of a level covers the same columns as the SM BIP-8, so ``kd_ohp`` hands the result
+of its SM calculator on each side to ``kd_tcm`` and there is no second calculator.
+
+Receive values count only from qualified frames: frames whose words 0, 102 and 204 are in frame, in
+multiframe and lane-aligned, and whose FAS and the next frame's FAS are right. We apply a frame's
+values when the next frame's word 0 confirms it. The reason is the start of a lane cut, where a few
+words of fill still arrive marked aligned and would otherwise be taken as a STAT, a DMti bit or a
+trace byte.
+
+Each level keeps its own persistence counters, defects, trail signal fail and delay measurement. A
+sink's consequent actions go out as a squelch request to the client side of ``kd_ohp`` (the same
+frame-aligned ODU-AIS as the other actions) and as BDI into the paired source. A delay measurement
+counts transmit frames from the one that carries the inverted DMti bit to the first received frame
+that brings it back, and only reports once three frames have confirmed it, so the filter does not
+add to the figure.
+
+``kd_tti`` holds the trail trace tables: 64 bytes for each transmit layer (SM, TCM1-6), 32 expected
+bytes for each receive layer (SM, PM, TCM1-6), and a candidate and an accepted copy of each received
+trace that swap by a pointer. They sit in one one-port RAM of three macros behind ``kd_ram_1p``, three
+bytes and six SECDED check bits to a word. A small sequencer makes at most one RAM access a cycle. The
+seven transmit bytes of a frame go first: they are fetched by the MFAS that ``kd_frm`` takes at word
+0, and reach ``kd_tcm`` before that word has crossed the security layer, so an MFAS jump still sends
+the right bytes. The eight received bytes of a qualified frame come next through a short queue, and
+the management window last. Software reaches the tables only through that window, with read, write,
+validate and invalidate commands over the existing command crossing, so no table crosses clock
+domains as configuration.
+
+The RAM keeps its contents through a reset, so the validity of each table sits in reset flops. After a
+datapath reset the transmit and expected tables read as not valid, which sends all-zero TTI bytes and
+reports no TIM until software reloads them, much as it reloads the keys.
+
 Management
 ----------
 
@@ -106,7 +150,9 @@ into a slot by a load command.
 RAMs
 ----
 
-Every RAM sits behind ``kd_ram_1r1w``, which has a write port and a read port. Read data comes one
+Every RAM of the datapath sits behind ``kd_ram_1r1w``, which has a write port and a read port, except
+the trail trace tables, which use the one-port form ``kd_ram_1p`` because their sequencer makes one
+access a cycle. Read data comes one
 cycle after ``rd_en`` and holds until the next read, and a read and a write of one address in the same
 cycle return the old word. The deskew buffers (20 lanes of 128 x 23 bits, a lane word and its feed
 mark), the decoder's row buffer (256 x 398) and the two security delay buffers (16 x 438 bits each,
@@ -142,6 +188,10 @@ The wrapper takes one of two forms, chosen by depth:
      - 16 x 438
      - flops
      - none
+   * - Trail trace tables (``kd_tti``)
+     - 616 x 30
+     - one port
+     - 3
 
 Banks and write buffers
 ^^^^^^^^^^^^^^^^^^^^^^^
