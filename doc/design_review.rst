@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
 through it. A second reading of the plan against the requirements added the cases marked R2. The move of the
 RAM wrapper from register-file macros to one-port macros was reviewed the same way, which added DR-12
-to DR-15. A code
+to DR-15, and so was the plan for tandem connection monitoring and trail trace, which added DR-16 to
+DR-20. That review also moved the PM&TCM byte to row 2, column 3, where G.709 places it. The plan had
+column 4, the TCM ACT byte, and two blocks back to back would have agreed on the wrong byte, so the
+model and the specification take the position from the standard. A code
 review of the landed RTL, its known issues and the proofs and tests written after it added the cases
 marked C. Each row gives the failing case, its severity, the fix taken into the design and the test or
 run that covers it.
@@ -123,6 +126,55 @@ run that covers it.
        up to a power of two (16 now, 32 at 30 stages). Elaboration stops above 32 entries or when the
        two latency constants differ
      - ``test-sec-dly``, ``test-sec-dly-30``, ``test-sec-dly-33``, ``test-sec-dly-elab``
+   * - DR-16
+     - A short lane cut during a delay measurement: no lane misses three FAS, LOF is far off and OOF
+       takes five errored FAS, so the first frames of fill were read as TCM values. A fill whose DMti
+       bit matched the awaited value ended the measurement with a false figure after three frames,
+       the same frames could raise LTC, OCI or LCK and send BDI, and a far end in loopback returned
+       the fill's bit to a clean near end
+     - High
+     - TCM values are taken only from qualified frames: words 0, 102 and 204 in frame, in multiframe
+       and lane-aligned, confirmed by a correct FAS in that frame and the next. An unqualified frame
+       freezes persistence, accepted values and the looped-back bit, and fails a running measurement
+     - ``test-tb-tcm-dm-cut``, ``test-tb-tcm-dm``, ``test-tcm`` (unqualified frames)
+   * - DR-17
+     - With 100 frames of line delay each way, a far end that looped back only the accepted bit and
+       a near end that stopped on acceptance each added the persistence, so the figure came out about
+       four frames long, and two frames long against a standard far end
+     - Medium
+     - Loopback sends the raw bit of each qualified frame. The count stops at the first received frame
+       with the new value and is reported once three frames confirm it. The specification gives the
+       count as a formula of port events with the block's pipeline offsets (24 and 20 cycles)
+     - ``test-tb-tcm-dm`` (0, 1 and 100 frames each way), ``test-tcm``
+   * - DR-18
+     - Trail trace tables in RAM lie outside the reset rules. Read as cleared after a datapath reset,
+       they sent an all-zero trace that the far end compared with its expected one, declared TIM and,
+       with actions on, squelched its client. Read as kept, they sent whatever the RAM held at
+       power-up and gave back traces that were never received
+     - Medium
+     - Every table has valid bits in reset flops. A transmit table that is not valid sends zero bytes,
+       an expected table that is not valid gives no TIM, an all-zero received trace gives no TIM, and
+       the cleared valid bits ask software to reload. A management reset alone leaves the tables as
+       they are
+     - ``test-tb-tti-reset``, ``test-tti``
+   * - DR-19
+     - The trail trace RAM had no SECDED, so one upset bit in a transmit SAPI changed the trace for
+       good and the far end squelched its client while the near end saw nothing. The macro has no
+       write mask, and the two-port wrapper's write buffer assumed accesses in step, which a sequencer
+       does not make
+     - Medium
+     - Three bytes and six check bits per word, a one-port form of the wrapper with one access a
+       cycle, pointer swaps instead of copies, and single and double errors injected into the word of
+       the next window write. A double error sends the word's bytes as zero and is counted
+     - ``test-tb-tti-ecc``, ``test-tti``
+   * - DR-20
+     - The transmit bytes of a frame were fetched for the MFAS after the previous one, so after a
+       client MFAS jump from 7 to 32 the frame with MFAS 32 carried byte 8 of every trace and the far
+       end's acceptance restarted
+     - Low
+     - The bytes are fetched by the MFAS that the frame generator takes at word 0, with the seven
+       fetches first in the sequencer, and reach the TCM stage before that word does
+     - ``test-tb-tti-mfas-jump``, ``test-tti``
    * - R2-1
      - Zeroize in mid-traffic let blocks with partly cleared round keys leave as ciphertext, which gives
        away the first two round keys and so the key
