@@ -813,8 +813,8 @@ frame that held a flagged word. Frames here are counted by word 0 of the transmi
 a client MFAS jump in frame 7 of an SMF flags words up to the next SMF start, so the STAT of every
 sourced level reads 010 from the jump to the end of frame 15 of the next SMF.
 
-The ``INJECT`` bits ``TCM1_BIP`` to ``TCM6_BIP`` invert the level's BIP-8 byte once, in the next
-frame whose BIP-8 byte of that level the source writes. A bit for a level that is not sourced waits
+Each bit of the ``INJECT`` field ``TCM_BIP`` (bit 13 for TCM1 to bit 18 for TCM6) inverts that
+level's BIP-8 byte once, in the next frame whose BIP-8 byte of that level the source writes. A bit for a level that is not sourced waits
 until the level is sourced, and a datapath reset drops it. The BIP-8 of the SM and of every other
 level is not touched.
 
@@ -905,7 +905,8 @@ The measurement counts transmit frames: the count is 0 at frame 0 and goes up by
 in which word 102 of a later frame leaves the transmit stage. The paired receive side watches the
 DMtk bit of every qualified frame. When word 102 of a frame with the new value leaves the receive
 stage and the qualified frame before it carried the old value, the count of that cycle is taken as
-the candidate, an increment in the same cycle included. The result is the candidate once three
+the candidate, an increment in the same cycle included. The candidate counts only once word 0 of the
+next frame has confirmed its frame as qualified. The result is the candidate once three
 consecutive qualified frames, starting with the candidate frame, have carried the new value. A
 qualified frame with the old value before that drops the candidate, and the next frame with the new
 value takes a fresh one. The persistence therefore only confirms the figure and adds nothing to it.
@@ -959,8 +960,9 @@ Both offsets are fixed in cycles, because no unit between the TCM stages and the
 its delay in valid words. They change with the AES pipeline depth ``L``. The line side is left out
 because the lane transposes and the decoder count their delay in valid words. Frame 0 is seen at the
 far end as the first frame whose DMtk bit is inverted. For example, with 100 frames of line delay
-each way and the far end looping back, the result is 200 plus the share of the two blocks' pipelines
-and of the far end's wait for its next word 102, which is one to three frames.
+each way and the far end looping back, the result is 200 plus the share of the two blocks' pipelines,
+of the far end's wait for the confirming word 0 and of its wait for its next word 102. From the
+latency figures of the README that share comes to roughly two to three frames.
 
 A lane cut at the far end's receive freezes its looped-back bit, so the far end keeps sending the old
 value during the cut. The originating end cannot tell this from delay. When the cut comes before the
@@ -1058,7 +1060,10 @@ TIM
 
 The expected table holds the SAPI in bytes 0-15 and the DAPI in bytes 16-31 of each layer. TIM is
 evaluated at each acceptance by comparing the accepted trace with the expected bytes that the layer's
-``TIM_MODE`` selects.
+``TIM_MODE`` selects, as the mode and the bytes stand when the multiframe is accepted. The comparison
+is made while the first frame of the next multiframe passes, and TIM takes its new value before word
+0 of the second frame arrives. A window write that lands during a comparison may or may not be seen by
+it.
 
 .. list-table::
    :header-rows: 1
@@ -1086,7 +1091,7 @@ any other state TIM reads 0 and the last result is dropped. An accepted trace wh
 are all zero, which is what a source sends while its table is not valid, gives no TIM, so a far end
 that has just been reset does not squelch our client while software reloads it. A change of
 ``TIM_MODE`` or of the expected bytes therefore shows at the end of the next complete multiframe of
-a stable trace, at most 64 frames after the change has landed plus one multiframe.
+a stable trace, at most 65 frames after the change has landed.
 
 .. list-table:: TIM actions
    :header-rows: 1
@@ -1168,11 +1173,11 @@ the last holding byte 63 alone, and a 32-byte expected layer takes 11. Writing o
 read-modify-write of its word. A single error is corrected where it is read, and a read-modify-write
 writes the word back clean.
 
-Every read that finds a single error adds one to ``CNT_TTI_ECC_CORR`` and sets the
-``TTI_ECC_SINGLE`` alarm. Every read that finds an uncorrectable word adds one to
-``CNT_TTI_ECC_UNCORR`` and sets ``TTI_ECC_DOUBLE``. The reads of the transmit table are exactly one
-per fetch of a valid layer (each byte of a sourced layer once per multiframe of 64 frames) and one
-per window access. The expected table and the received copies are read at the unit's own pace, so
+Every read that finds a single error adds one to ``CNT_TTI_ECC_CORR`` and sets ``ECC_SINGLE`` in
+``TTI_ALARM``. Every read that finds an uncorrectable word adds one to ``CNT_TTI_ECC_UNCORR`` and
+sets ``ECC_DOUBLE``. The reads of the transmit table are exactly one fetch per frame for every valid
+transmit layer, whatever the level's ``TX_MODE`` (so each byte of a valid layer is read once per
+multiframe of 64 frames), and one per window access. The expected table and the received copies are read at the unit's own pace, so
 their counts are not fixed by the specification beyond growing while an error stays. The unit
 reads no word of a received copy that it has not written since the datapath reset, and no transmit
 word of a layer that is not valid, so a RAM never written counts nothing unless software reads it
@@ -1185,7 +1190,7 @@ through the window.
    * - Read by
      - Effect
    * - Transmit fetch
-     - The fetched byte is sent as 00
+     - The fetched byte is sent as 00 when the layer is sourced
    * - Received byte
      - The layer's multiframe is incomplete, so its run restarts
    * - TIM evaluation
@@ -1279,7 +1284,9 @@ inputs are ignored. A management reset clears the registers, sticky alarms and t
 APB ignores requests while ``presetn`` is asserted. Handshakes in flight across the boundary complete
 or abort as the register map states.
 
-A datapath reset alone leaves the configuration registers as software wrote them, but the datapath's
+What each reset does to the TCM levels, the delay measurements and the trail trace tables is given in
+`Resets of levels and tables`_. A datapath reset alone leaves the configuration registers as software
+wrote them, but the datapath's
 own copy returns to the reset values. To avoid building or checking a frame on values that software
 never wrote, the datapath stays held as in reset after ``rst_n`` is released until the configuration
 has been handed over again. During the hold both outputs keep ``valid`` low and both inputs are
