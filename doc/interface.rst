@@ -1270,6 +1270,8 @@ Latency
      - 120 cycles
      - First client word of a row to the first lane word of that row on ``line_tx``
 
+The TCM stages add two cycles to each direction, whatever the levels' modes, and the limits stand.
+
 Resets
 ------
 
