@@ -886,7 +886,9 @@ Delay measurement
 
 Delay measurement follows G.709, clause 15.8.2.2. DMtk is a constant bit that the originating end
 inverts to start a two-way measurement, the far end loops it back, and the originating end counts
-frames until the new value returns. Each level has its own ``DM_MODE``.
+frames until the new value returns. Each level has its own ``DM_MODE``. In loopback and originate
+mode the block writes the level's DMtk bit in every frame, also during ODU-AIS or ODU-LCK, whatever
+the level's ``TX_MODE``.
 
 In loopback mode every transmitted frame carries the DMtk bit of the latest qualified received frame,
 as received, with no persistence filter, so the far end's figure never contains our filter. The bit
