@@ -803,15 +803,16 @@ connection in use and reads the maintenance signal from the PM STAT.
    * - BDI
      - 1 while the paired receive level is a sink with ``BDI_EN`` set and declares trail signal fail
    * - STAT
-     - 001, or 010 during a transmit break and in the 16 frames after it (below)
+     - 001, or 010 for 16 frames after a transmit break starts (below)
 
-The first two frames after reset carry BIP-8 00, as for SM. A transmit break is any word that
-reaches the level source with the break flag of the transmit grid (a misplaced client ``sof``, a
-client MFAS out of sequence, and the break from reset up to the first SMF start, see `Breaks`_).
-STAT carries 010 from the first word with the flag up to the end of the 16th frame after the last
-frame that held a flagged word. Frames here are counted by word 0 of the transmit grid. For example
-a client MFAS jump in frame 7 of an SMF flags words up to the next SMF start, so the STAT of every
-sourced level reads 010 from the jump to the end of frame 15 of the next SMF.
+The first two frames after reset carry BIP-8 00, as for SM. The transmit grid flags every word of a
+break (a misplaced client ``sof`` or a client MFAS out of sequence, up to the next SMF start, see
+`Breaks`_), and the transmitter is in a break from reset up to the first SMF start. A break starts at
+a flagged word whose previous word was not flagged, and at the first word after reset. From there the
+next 16 STAT bytes of every sourced level carry 010: in the frame of that word when the level's STAT
+byte comes after it, and otherwise from the next frame. A break that starts during those frames
+starts the 16 again. For example a client MFAS jump at word 0 of a frame gives 010 in that frame and
+the 15 after it, in every sourced level, however long the break itself lasts.
 
 Each bit of the ``INJECT`` field ``TCM_BIP`` (bit 13 for TCM1 to bit 18 for TCM6) inverts that
 level's BIP-8 byte once, in the next frame whose BIP-8 byte of that level the source writes. A bit for a level that is not sourced waits
@@ -853,7 +854,9 @@ A monitor and a sink check a level alike. Only qualified frames are used.
        alignment
 
 Before the first accepted value, and after a reset, the accepted STAT is 001 and no defect is
-declared.
+declared. A frame is counted or skipped by the defects as they stood before that frame was applied, so
+the frame that completes the acceptance of LTC, AIS, LCK, OCI or BIAE is still counted and the frame
+that clears one is still skipped.
 
 A sink acts on its trail signal fail with two enables of ``TCM_CTRLk``:
 
