@@ -51,6 +51,9 @@ module tb_ohp;
   reg  [319:0] pmr_in_data = '0;
   reg  [ 69:0] pmr_in_sb = '0;
   reg          pmr_ais_req = 1'b0;
+  reg          tcm_ais_req = 1'b0;
+  reg          sm_tim_act = 1'b0;
+  reg          pm_tim_act = 1'b0;
   wire         cli_valid;
   wire         cli_sof;
   wire [319:0] cli_data;
@@ -77,16 +80,22 @@ module tb_ohp;
       .smt_out_valid(smt_out_valid),
       .smt_out_data (smt_out_data),
       .smt_out_sb   (smt_out_sb),
+      .smt_bip      (),
       .smr_in_valid (smr_in_valid),
       .smr_in_data  (smr_in_data),
       .smr_in_sb    (smr_in_sb),
       .smr_out_valid(smr_out_valid),
       .smr_out_data (smr_out_data),
       .smr_out_sb   (smr_out_sb),
+      .smr_bip      (),
+      .smr_bip_ok   (),
       .pmr_in_valid (pmr_in_valid),
       .pmr_in_data  (pmr_in_data),
       .pmr_in_sb    (pmr_in_sb),
       .pmr_ais_req  (pmr_ais_req),
+      .tcm_ais_req  (tcm_ais_req),
+      .sm_tim_act   (sm_tim_act),
+      .pm_tim_act   (pm_tim_act),
       .cli_valid    (cli_valid),
       .cli_sof      (cli_sof),
       .cli_data     (cli_data),
@@ -180,6 +189,7 @@ module tb_ohp;
   byte unsigned sm_tx[SM_FRAMES][FRAME_BYTES];
   byte unsigned sm_rx[SM_FRAMES][FRAME_BYTES];
   bit sm_bdi_level[SM_FRAMES];
+  int sm_tim_frames = 0;
   bit sm_inj[SM_FRAMES];
   int sm_viol[SM_FRAMES];
   logic [319:0] sm_err[int];
@@ -235,8 +245,11 @@ module tb_ohp;
           if (f == 31) lom = 1'b1;
           if (f == 32) lom = 1'b0;
           if (f == 30) inj_sm_bip = 1'b1;
+          if (f == 38) sm_tim_act = 1'b1;
+          if (f == 39) sm_tim_act = 1'b0;
         end
-        if (w == 0) sm_bdi_level[f] = lof || lom || !lane_align;
+        if (w == 0) sm_bdi_level[f] = lof || lom || !lane_align || sm_tim_act;
+        if (w == 0 && sm_tim_act) sm_tim_frames++;
         smt_in_valid = 1'b1;
         smt_in_data = pack_word(sm_src[f], w);
         smt_in_sb = make_sb(w, 1'b1, 1'b1, 1'b1);
@@ -413,6 +426,8 @@ module tb_ohp;
         gap_cycles();
         if (f == 50 && w == 150) pmr_ais_req = 1'b1;
         if (f == 50 && w == 160) pmr_ais_req = 1'b0;
+        pm_tim_act  = (f == 52 && w >= 10 && w < 12);
+        tcm_ais_req = (f == 57 && w == 300);
         if (!in_frame) pm_ok[f] = 1'b0;
         if (f == 66) valid_pct = 100;
         pmr_in_valid = 1'b1;
@@ -448,7 +463,8 @@ module tb_ohp;
       bit cond;
       dut_pm_bip_sum += ev_pm_bip;
       dut_pm_bei_sum += ev_pm_bei;
-      cond = !lane_align || lof || lom || pmr_ais_req || stat_acc == STAT_AIS ||
+      cond = !lane_align || lof || lom || pmr_ais_req || tcm_ais_req || sm_tim_act || pm_tim_act ||
+          stat_acc == STAT_AIS ||
            (pmr_in_valid && !(pmr_in_sb[SB_INF] && pmr_in_sb[SB_INM] && pmr_in_sb[SB_LALIGN]));
       if (pmr_in_valid && pmr_in_sb[SB_WIDX+:9] == 0) begin
         automatic int f = pm_in_frame;
@@ -663,12 +679,13 @@ module tb_ohp;
     check(exp_sm_bip_sum > 8 && sm_bei_tx_sum == exp_sm_bip_sum - sm_viol[SM_FRAMES-1], $sformatf(
           "SM BIP %0d and transmitted BEI %0d totals", exp_sm_bip_sum, sm_bei_tx_sum));
     check(exp_sm_bei_sum < sm_bei_tx_sum, "no received BEI above 8");
+    check(sm_tim_frames == 1, $sformatf("SM TIM action in %0d frames", sm_tim_frames));
     check(sm_bdi_frames == 2, $sformatf("st_sm_bdi changed %0d times", sm_bdi_frames));
     check(seen_lck > 0 && seen_oci > 0 && seen_pm_bdi > 0, "LCK, OCI or PM BDI never declared");
     check(seen_ais_frames >= 10, $sformatf("only %0d AIS frames", seen_ais_frames));
     check(exp_pm_bip_sum > 0 && exp_pm_bei_sum > 0, "no PM BIP or BEI counted");
     check(
-        pm_ais[51] && pm_ais[56] && pm_ais[60] && pm_ais[61] && !pm_ais[62] && !pm_ais[5] && !pm_ais[45],
+        pm_ais[51] && pm_ais[53] && pm_ais[56] && pm_ais[58] && pm_ais[60] && pm_ais[61] && !pm_ais[62] && !pm_ais[5] && !pm_ais[45],
         "AIS frames not as planned");
 
     $display("checks %0d errors %0d, SM BIP %0d BEI %0d, PM BIP %0d BEI %0d, AIS frames %0d",

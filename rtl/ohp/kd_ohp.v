@@ -2,6 +2,8 @@
 // encryption, the receive SM part checks the line overhead before decryption, and the receive PM
 // part checks the ODU overhead after decryption and drives the client, with ODU-AIS as the
 // consequent action. The receive SM BIP result and the local defects go back to the transmitter.
+// Both SM BIP-8 calculators are shared with the TCM levels, and the squelch also takes the TCM
+// sinks' request and the SM and PM TIM actions.
 module kd_ohp (
     clk,
     rst_n,
@@ -12,16 +14,22 @@ module kd_ohp (
     smt_out_valid,
     smt_out_data,
     smt_out_sb,
+    smt_bip,
     smr_in_valid,
     smr_in_data,
     smr_in_sb,
     smr_out_valid,
     smr_out_data,
     smr_out_sb,
+    smr_bip,
+    smr_bip_ok,
     pmr_in_valid,
     pmr_in_data,
     pmr_in_sb,
     pmr_ais_req,
+    tcm_ais_req,
+    sm_tim_act,
+    pm_tim_act,
     cli_valid,
     cli_sof,
     cli_data,
@@ -52,6 +60,7 @@ module kd_ohp (
   output wire smt_out_valid;
   output wire [KD_WORD_W-1:0] smt_out_data;
   output wire [KD_SB_W-1:0] smt_out_sb;
+  output wire [7:0] smt_bip;
   // receive SM
   input wire smr_in_valid;
   input wire [KD_WORD_W-1:0] smr_in_data;
@@ -59,11 +68,17 @@ module kd_ohp (
   output wire smr_out_valid;
   output wire [KD_WORD_W-1:0] smr_out_data;
   output wire [KD_SB_W-1:0] smr_out_sb;
+  output wire [7:0] smr_bip;
+  output wire smr_bip_ok;
   // receive PM and client
   input wire pmr_in_valid;
   input wire [KD_WORD_W-1:0] pmr_in_data;
   input wire [KD_SB_W-1:0] pmr_in_sb;
   input wire pmr_ais_req;
+  // consequent actions of the TCM sinks and of SM and PM TIM
+  input wire tcm_ais_req;
+  input wire sm_tim_act;
+  input wire pm_tim_act;
   output wire cli_valid;
   output wire cli_sof;
   output wire [KD_WORD_W-1:0] cli_data;
@@ -89,9 +104,12 @@ module kd_ohp (
     if (!rst_n) begin
       ohp_bdi_local <= 1'b1;
     end else begin
-      ohp_bdi_local <= lof || lom || !lane_align;
+      ohp_bdi_local <= lof || lom || !lane_align || sm_tim_act;
     end
   end
+
+  // client squelch requests
+  wire ohp_ais_req = pmr_ais_req || tcm_ais_req || sm_tim_act || pm_tim_act;
 
   kd_ohp_smt u_smt (
       .clk       (clk),
@@ -104,7 +122,8 @@ module kd_ohp (
       .in_sb     (smt_in_sb),
       .out_valid (smt_out_valid),
       .out_data  (smt_out_data),
-      .out_sb    (smt_out_sb)
+      .out_sb    (smt_out_sb),
+      .bip       (smt_bip)
   );
 
   kd_ohp_smr u_smr (
@@ -119,7 +138,9 @@ module kd_ohp (
       .bei_local(ohp_bei_local),
       .st_sm_bdi(st_sm_bdi),
       .ev_sm_bip(ev_sm_bip),
-      .ev_sm_bei(ev_sm_bei)
+      .ev_sm_bei(ev_sm_bei),
+      .bip      (smr_bip),
+      .bip_ok   (smr_bip_ok)
   );
 
   kd_ohp_pmr u_pmr (
@@ -128,7 +149,7 @@ module kd_ohp (
       .in_valid  (pmr_in_valid),
       .in_data   (pmr_in_data),
       .in_sb     (pmr_in_sb),
-      .ais_req   (pmr_ais_req),
+      .ais_req   (ohp_ais_req),
       .lane_align(lane_align),
       .lof       (lof),
       .lom       (lom),

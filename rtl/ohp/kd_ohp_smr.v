@@ -13,7 +13,9 @@ module kd_ohp_smr (
     bei_local,
     st_sm_bdi,
     ev_sm_bip,
-    ev_sm_bei
+    ev_sm_bei,
+    bip,
+    bip_ok
 );
 
   `include "kd_frame.vh"
@@ -32,6 +34,8 @@ module kd_ohp_smr (
   output wire st_sm_bdi;
   output reg [KD_BEI_W-1:0] ev_sm_bip;
   output reg [KD_BEI_W-1:0] ev_sm_bei;
+  output wire [KD_BIP_W-1:0] bip;
+  output wire bip_ok;
 
   wire [KD_WIDX_W-1:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire                 aligned = in_sb[KD_SB_INF] && in_sb[KD_SB_LALIGN];
@@ -50,6 +54,9 @@ module kd_ohp_smr (
       .bip_prev2   (bip_prev2),
       .bip_prev2_ok(bip_prev2_ok)
   );
+
+  assign bip    = bip_prev2;
+  assign bip_ok = bip_prev2_ok;
 
   // checks on word 0
   wire                check = in_valid && (widx == 9'd0) && aligned;

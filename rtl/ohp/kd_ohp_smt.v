@@ -11,7 +11,8 @@ module kd_ohp_smt (
     in_sb,
     out_valid,
     out_data,
-    out_sb
+    out_sb,
+    bip
 );
 
   `include "kd_frame.vh"
@@ -28,6 +29,7 @@ module kd_ohp_smt (
   output reg out_valid;
   output reg [KD_WORD_W-1:0] out_data;
   output reg [KD_SB_W-1:0] out_sb;
+  output wire [7:0] bip;
 
   wire [KD_WIDX_W-1:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire                 frame_start = in_valid && (widx == 9'd0);
@@ -88,6 +90,8 @@ module kd_ohp_smt (
       out_sb   <= in_sb;
     end
   end
+
+  assign bip = bip_prev2;
 
   // bip_prev2_ok only matters on receive
   wire unused_ok = bip_prev2_ok;
