@@ -5,5 +5,6 @@
 -F fec/fec_sva.f
 -F sec/sec_sva.f
 -F ohp/ohp_sva.f
+-F tcm/tcm_sva.f
 -F mgt/mgt_sva.f
 top/kd_otne_sva.sv

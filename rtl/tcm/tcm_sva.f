@@ -1,0 +1,1 @@
+kd_tcm_sva.sv
