@@ -1,7 +1,7 @@
 // Receive side of one TCM level, for monitor and sink modes. Every qualified frame record updates
 // the BIP-8 check, the far-end counts, STAT acceptance and the BIAE and BDI integration, and the
-// level's trail signal fail drives the sink actions and the paired source's BEI and BDI. A
-// transparent level holds every state at its reset value.
+// sink's trail signal fail drives its actions and, with its BIP-8 result, the paired source's BEI
+// and BDI. A transparent level holds every state at its reset value.
 module kd_tcm_lvl_rx (
     clk,
     rst_n,
@@ -201,7 +201,7 @@ module kd_tcm_lvl_rx (
       st_tsf   <= active && (maintenance || (tim && tim_act) || lof || lom || !lane_align);
       ais_req  <= sink && ais_en && st_tsf;
       bdi_back <= sink && bdi_en && st_tsf;
-      if (!active) begin
+      if (!sink) begin
         bei_back <= {KD_TCM_BEI_W{1'b0}};
       end else if (st_iae) begin
         bei_back <= KD_TCM_BIAE;

@@ -1,9 +1,8 @@
 // Receive stage of the TCM levels. Words pass in two cycles, with the fields of the sunk levels
-// replaced by zeros. On the way we hold the trail trace bytes of word 0 and the TCM bytes of words
-// 102 and 204, and decide at word 204 whether the frame qualifies: words 0, 102 and 204 in order,
-// in frame and multiframe, lane-aligned and without a break. Each decision is handed on as one
-// frame record, and a frame that never reaches word 204 is recorded as unqualified at the next
-// word 0.
+// replaced by zeros. On the way we hold the trail trace byte of word 0 and the TCM bytes of words
+// 102 and 204, and the next word 0 decides whether the frame qualifies: all four words in order,
+// in frame and multiframe, lane-aligned and without a break, both words 0 with the FAS. Each
+// decision is handed on as one frame record, two cycles after that word 0.
 module kd_tcm_rx (
     clk,
     rst_n,
@@ -73,6 +72,8 @@ module kd_tcm_rx (
   localparam [1:0] CHAIN_NONE = 2'd0;
   localparam [1:0] CHAIN_WORD0 = 2'd1;
   localparam [1:0] CHAIN_WORD_A = 2'd2;
+  localparam [1:0] CHAIN_WORD_B = 2'd3;
+  localparam [47:0] FAS = {{3{KD_OA1}}, {3{KD_OA2}}};
 
   wire [KD_WIDX_W-1:0] widx = in_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W];
   wire word0 = in_valid && (widx == 9'd0);
@@ -80,6 +81,7 @@ module kd_tcm_rx (
   wire word_b = in_valid && (widx == KD_TCM_WORD_B[KD_WIDX_W-1:0]);
   wire word_good = in_sb[KD_SB_INF] && in_sb[KD_SB_INM] && in_sb[KD_SB_LALIGN] &&
                    !in_sb[KD_SB_BREAK];
+  wire fas_ok = (in_data[KD_WORD_W-1-:48] == FAS);
 
   // modes and actions, taken at word 0
   always @(posedge clk or negedge rst_n) begin
@@ -96,42 +98,63 @@ module kd_tcm_rx (
     end
   end
 
-  // qualification
-  reg [KD_WIDX_W-1:0] widx_q;
-  reg [1:0] chain_q;
-  reg frame_open_q;
-  wire in_order = (widx == widx_q + 9'd1);
-  wire decide = word_b || (word0 && frame_open_q);
-  wire qualified = word_b && in_order && word_good && (chain_q == CHAIN_WORD_A);
+  // word flags, a cycle after the word
+  reg word0_f;
+  reg word_a_f;
+  reg word_b_f;
+  reg good_f;
+  reg break_f;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      widx_q       <= KD_FRAME_WORDS[KD_WIDX_W-1:0] - 1'b1;
-      chain_q      <= CHAIN_NONE;
-      frame_open_q <= 1'b0;
-    end else if (in_valid) begin
-      widx_q <= widx;
-      if (word0) begin
-        chain_q      <= word_good ? CHAIN_WORD0 : CHAIN_NONE;
-        frame_open_q <= 1'b1;
-      end else begin
-        if (!in_order || in_sb[KD_SB_BREAK]) begin
-          chain_q <= CHAIN_NONE;
-        end else if (word_a) begin
-          chain_q <= (word_good && (chain_q == CHAIN_WORD0)) ? CHAIN_WORD_A : CHAIN_NONE;
-        end
-        if (word_b) begin
-          frame_open_q <= 1'b0;
-        end
-      end
+      word0_f  <= 1'b0;
+      word_a_f <= 1'b0;
+      word_b_f <= 1'b0;
+      good_f   <= 1'b0;
+      break_f  <= 1'b0;
+    end else begin
+      word0_f  <= word0;
+      word_a_f <= word_a;
+      word_b_f <= word_b;
+      good_f   <= word_good && (!word0 || fas_ok);
+      break_f  <= in_valid && in_sb[KD_SB_BREAK];
     end
   end
 
-  // byte extraction
+  // qualification: words 0, 102 and 204 and the next word 0, in that order, all good
+  // We also drop a frame that holds a realignment on any other word, because the words after it
+  // belong to another frame.
+  reg [1:0] chain_q;
+  reg chain_ok_q;
+  wire decide = word0_f && (chain_q != CHAIN_NONE);
+  wire qualified = decide && (chain_q == CHAIN_WORD_B) && chain_ok_q && good_f;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_q    <= CHAIN_NONE;
+      chain_ok_q <= 1'b0;
+    end else if (word0_f) begin
+      chain_q    <= CHAIN_WORD0;
+      chain_ok_q <= good_f;
+    end else if (word_a_f) begin
+      chain_q    <= CHAIN_WORD_A;
+      chain_ok_q <= chain_ok_q && good_f && (chain_q == CHAIN_WORD0);
+    end else if (word_b_f) begin
+      chain_q    <= CHAIN_WORD_B;
+      chain_ok_q <= chain_ok_q && good_f && (chain_q == CHAIN_WORD_A);
+    end else if (break_f) begin
+      chain_ok_q <= 1'b0;
+    end
+  end
+
+  // byte extraction for the frame under way, handed to the record at the next word 0
   reg [7:0] sm_tti_q;
   reg [7:0] mfas_q;
   reg [7:0] dm_q;
   reg [KD_TCM_LEVELS*FIELD_W-1:0] fields_q;
+  reg [7:0] pm_tti_q;
+  reg [7:0] bip_q;
+  reg bip_ok_q;
   integer level_idx;
 
   always @(posedge clk or negedge rst_n) begin
@@ -140,6 +163,9 @@ module kd_tcm_rx (
       mfas_q   <= 8'd0;
       dm_q     <= 8'd0;
       fields_q <= {KD_TCM_LEVELS * FIELD_W{1'b0}};
+      pm_tti_q <= 8'd0;
+      bip_q    <= 8'd0;
+      bip_ok_q <= 1'b0;
     end else begin
       if (word0) begin
         sm_tti_q <= in_data[KD_WORD_W-1-8*KD_SM_TTI_BYTE-:8];
@@ -148,8 +174,13 @@ module kd_tcm_rx (
       if (word_a) begin
         dm_q <= in_data[KD_WORD_W-1-8*KD_TCM_DM_BYTE-:8];
       end
+      if (word_b) begin
+        pm_tti_q <= in_data[KD_WORD_W-1-8*KD_PM_TTI_BYTE-:8];
+        bip_q    <= rx_bip;
+        bip_ok_q <= rx_bip_ok;
+      end
       for (level_idx = 0; level_idx < KD_TCM_LEVELS; level_idx = level_idx + 1) begin
-        if ((kd_tcm_word(level_idx) == KD_TCM_WORD_A) && word_a) begin
+        if ((kd_tcm_word(level_idx) == KD_TCM_WORD_A) ? word_a : word_b) begin
           fields_q[level_idx*FIELD_W+:FIELD_W] <=
               in_data[KD_WORD_W-1-8*kd_tcm_first_byte(level_idx)-:FIELD_W];
         end
@@ -179,20 +210,14 @@ module kd_tcm_rx (
       rec_mfas   <= 8'd0;
       rec_sm_tti <= 8'd0;
       rec_pm_tti <= 8'd0;
-    end else if (decide) begin
+    end else if (word0) begin
       rec_fields <= fields_q;
       rec_dm     <= dm_q;
-      rec_bip    <= rx_bip;
-      rec_bip_ok <= rx_bip_ok;
+      rec_bip    <= bip_q;
+      rec_bip_ok <= bip_ok_q;
       rec_mfas   <= mfas_q;
       rec_sm_tti <= sm_tti_q;
-      rec_pm_tti <= in_data[KD_WORD_W-1-8*KD_PM_TTI_BYTE-:8];
-      for (level_idx = 0; level_idx < KD_TCM_LEVELS; level_idx = level_idx + 1) begin
-        if (kd_tcm_word(level_idx) == KD_TCM_WORD_B) begin
-          rec_fields[level_idx*FIELD_W+:FIELD_W] <=
-              in_data[KD_WORD_W-1-8*kd_tcm_first_byte(level_idx)-:FIELD_W];
-        end
-      end
+      rec_pm_tti <= pm_tti_q;
     end
   end
 

@@ -127,7 +127,7 @@ module kd_tcm_tx (
     end
   end
 
-  // per-level BIP-8 insertion, held for the level's next word
+  // per-level BIP-8 insertion, held for the level's next sourced word
   reg [KD_TCM_LEVELS-1:0] inj_pending_q;
   reg [KD_TCM_LEVELS-1:0] inj_now;
   reg [KD_TCM_LEVELS-1:0] level_word;
@@ -144,7 +144,7 @@ module kd_tcm_tx (
     if (!rst_n) begin
       inj_pending_q <= {KD_TCM_LEVELS{1'b0}};
     end else begin
-      inj_pending_q <= inj_now & ~level_word;
+      inj_pending_q <= inj_now & ~(level_word & source_q);
     end
   end
 
