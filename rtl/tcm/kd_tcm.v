@@ -166,6 +166,7 @@ module kd_tcm (
   wire tcm_rx_dm_word;
   wire tcm_rec_valid;
   wire tcm_rec_qualified;
+  wire [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] tcm_rec_mode;
   wire [KD_TCM_LEVELS*FIELD_W-1:0] tcm_rec_fields;
   wire [7:0] tcm_rec_dm;
   wire [7:0] tcm_rec_bip;
@@ -196,6 +197,7 @@ module kd_tcm (
       .dm_word      (tcm_rx_dm_word),
       .rec_valid    (tcm_rec_valid),
       .rec_qualified(tcm_rec_qualified),
+      .rec_mode     (tcm_rec_mode),
       .rec_fields   (tcm_rec_fields),
       .rec_dm       (tcm_rec_dm),
       .rec_bip      (tcm_rec_bip),
@@ -259,6 +261,7 @@ module kd_tcm (
           .lane_align      (lane_align),
           .rec_valid       (tcm_rec_valid),
           .rec_qualified   (tcm_rec_qualified),
+          .rec_mode        (tcm_rec_mode[level*KD_TCM_MODE_W+:KD_TCM_MODE_W]),
           .rec_field_bip   (tcm_rec_fields[level*FIELD_W+FIELD_W-1-8*KD_TCM_BIP_OFFSET-:8]),
           .rec_field_status(tcm_rec_fields[level*FIELD_W+FIELD_W-1-8*KD_TCM_STAT_OFFSET-:8]),
           .rec_bip         (tcm_rec_bip),

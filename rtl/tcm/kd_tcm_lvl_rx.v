@@ -1,7 +1,8 @@
-// Receive side of one TCM level, for monitor and sink modes. Every qualified frame record updates
-// the BIP-8 check, the far-end counts, STAT acceptance and the BIAE and BDI integration, and the
-// sink's trail signal fail drives its actions and, with its BIP-8 result, the paired source's BEI
-// and BDI. A transparent level holds every state at its reset value.
+// Receive side of one TCM level, for monitor and sink modes. Each qualified frame that was both
+// received and applied in one of these modes updates the BIP-8 check, the far-end counts, STAT
+// acceptance and the BIAE and BDI integration. A sink's trail signal fail drives its actions and,
+// with its BIP-8 result, the paired source's BEI and BDI. A transparent level holds every state at
+// its reset value.
 module kd_tcm_lvl_rx (
     clk,
     rst_n,
@@ -15,6 +16,7 @@ module kd_tcm_lvl_rx (
     lane_align,
     rec_valid,
     rec_qualified,
+    rec_mode,
     rec_field_bip,
     rec_field_status,
     rec_bip,
@@ -50,6 +52,7 @@ module kd_tcm_lvl_rx (
   input wire lane_align;
   input wire rec_valid;
   input wire rec_qualified;
+  input wire [KD_TCM_MODE_W-1:0] rec_mode;
   input wire [7:0] rec_field_bip;
   input wire [7:0] rec_field_status;
   input wire [7:0] rec_bip;
@@ -70,7 +73,8 @@ module kd_tcm_lvl_rx (
 
   wire active = (mode == KD_TCM_RX_MONITOR) || (mode == KD_TCM_RX_SINK);
   wire sink = (mode == KD_TCM_RX_SINK);
-  wire take = rec_valid && rec_qualified && active;
+  wire rec_active = (rec_mode == KD_TCM_RX_MONITOR) || (rec_mode == KD_TCM_RX_SINK);
+  wire take = rec_valid && rec_qualified && active && rec_active;
 
   wire [7:0] field_bip = rec_field_bip;
   wire [7:0] field_status = rec_field_status;

@@ -2,7 +2,8 @@
 // replaced by zeros. On the way we hold the trail trace byte of word 0 and the TCM bytes of words
 // 102 and 204, and the next word 0 decides whether the frame qualifies: all four words in order,
 // in frame and multiframe, lane-aligned and without a break, both words 0 with the FAS. Each
-// decision is handed on as one frame record, two cycles after that word 0.
+// decision is handed on as one frame record, two cycles after that word 0, with the modes the
+// frame was received in.
 module kd_tcm_rx (
     clk,
     rst_n,
@@ -25,6 +26,7 @@ module kd_tcm_rx (
     dm_word,
     rec_valid,
     rec_qualified,
+    rec_mode,
     rec_fields,
     rec_dm,
     rec_bip,
@@ -61,6 +63,7 @@ module kd_tcm_rx (
   output reg dm_word;
   output reg rec_valid;
   output reg rec_qualified;
+  output reg [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] rec_mode;
   output reg [KD_TCM_LEVELS*FIELD_W-1:0] rec_fields;
   output reg [7:0] rec_dm;
   output reg [7:0] rec_bip;
@@ -203,6 +206,7 @@ module kd_tcm_rx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rec_mode   <= {KD_TCM_LEVELS * KD_TCM_MODE_W{1'b0}};
       rec_fields <= {KD_TCM_LEVELS * FIELD_W{1'b0}};
       rec_dm     <= 8'd0;
       rec_bip    <= 8'd0;
@@ -211,6 +215,7 @@ module kd_tcm_rx (
       rec_sm_tti <= 8'd0;
       rec_pm_tti <= 8'd0;
     end else if (word0) begin
+      rec_mode   <= rx_mode;
       rec_fields <= fields_q;
       rec_dm     <= dm_q;
       rec_bip    <= bip_q;
