@@ -1,0 +1,6 @@
+# TCM unit tests
+
+TESTS += test-tcm
+
+test-tcm: model-lib
+	$(call kd_sim,dv/tcm/tb_tcm.f,tb_tcm,1,+SEED=1,$(BUILD)/tcm/tcm.log)
