@@ -1,4 +1,5 @@
 kd_ram_1r1w.v
+kd_ram_1p.v
 kd_secded_enc.v
 kd_secded_dec.v
 kd_sync2.v

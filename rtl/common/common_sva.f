@@ -1,1 +1,2 @@
 kd_ram_1r1w_sva.sv
+kd_ram_1p_sva.sv
