@@ -43,3 +43,12 @@ localparam KD_TTI_DEPTH = 616;
 
 // cycles from a transmit fetch request to tx_tti_valid, at most
 localparam KD_TTI_FETCH_DEADLINE = 16;
+
+// sequencer accesses
+localparam KD_TTI_OP_W = 3;
+localparam [2:0] KD_TTI_OP_FETCH = 3'd0;
+localparam [2:0] KD_TTI_OP_CMP = 3'd1;
+localparam [2:0] KD_TTI_OP_EXP = 3'd2;
+localparam [2:0] KD_TTI_OP_WR = 3'd3;
+localparam [2:0] KD_TTI_OP_WIN_RD = 3'd4;
+localparam [2:0] KD_TTI_OP_WIN_WR = 3'd5;

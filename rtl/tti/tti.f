@@ -1,1 +1,3 @@
+kd_tti_seq.v
+kd_tti_accept.v
 kd_tti.v
