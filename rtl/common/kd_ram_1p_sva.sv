@@ -1,4 +1,8 @@
 // Checks on the one-port RAM wrapper
+
+// disable iff reads the reset as a plain signal, which lint takes for a
+// synchronous use of an asynchronous reset
+/* verilator lint_off SYNCASYNCNET */
 module kd_ram_1p_sva #(
     parameter int DEPTH  = 256,
     parameter int WIDTH  = 32,
@@ -57,6 +61,7 @@ module kd_ram_1p_sva #(
   else $error("read %h, expected %h", $sampled(rd_data), $sampled(expected_r1));
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */
 
 bind kd_ram_1p kd_ram_1p_sva #(
     .DEPTH (DEPTH),

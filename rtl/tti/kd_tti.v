@@ -199,6 +199,12 @@ module kd_tti (
   wire [WORD_W-1:0] head_word = head_payload[2+:WORD_W];
   wire [1:0] head_lane = head_payload[1:0];
 
+  // acceptance state
+  wire [LAYERS-1:0] cand_copy;
+  wire [LAYERS-1:0] prev_in_acc;
+  wire [LAYERS-1:0] run_live;
+  wire [LAYERS-1:0] rx_accepted;
+
   // window command
   reg win_busy;
   reg win_write;
@@ -222,7 +228,7 @@ module kd_tti (
     case (win_table)
       KD_TTI_TABLE_TX: win_target_ok = win_tx_layer_ok;
       KD_TTI_TABLE_EXP: win_target_ok = (win_byte < KD_TTI_EXP_BYTES[KD_TTI_BYTE_W-1:0]);
-      KD_TTI_TABLE_ACC: win_target_ok = win_rd;
+      KD_TTI_TABLE_ACC: win_target_ok = win_rd && rx_accepted[win_layer];
       default: win_target_ok = 1'b0;
     endcase
   end
@@ -272,13 +278,6 @@ module kd_tti (
       .grant_win   (grant_win)
   );
 
-  // acceptance state
-  wire [LAYERS-1:0] cand_copy;
-  wire [LAYERS-1:0] prev_in_acc;
-  wire [LAYERS-1:0] rx_accepted;
-  wire [LAYERS-1:0] tim_sapi;
-  wire [LAYERS-1:0] tim_dapi;
-  wire [LAYERS-1:0] tim_known;
 
   // valid bits of the transmit and expected tables
   reg [TX_LAYERS-1:0] tx_valid;
@@ -289,7 +288,6 @@ module kd_tti (
   wire clear_tx = win_invalidate && (win_table == KD_TTI_TABLE_TX) && win_tx_layer_ok;
   wire set_exp = win_validate && (win_table == KD_TTI_TABLE_EXP);
   wire clear_exp = win_invalidate && (win_table == KD_TTI_TABLE_EXP);
-  wire [LAYERS-1:0] exp_clear = clear_exp ? win_layer_hot : {LAYERS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,27 +383,72 @@ module kd_tti (
 
   wire [TAG_W-1:0] op_tag = {op_kind, op_layer, op_lane, head_index, head_contig, head_byte};
 
+  // A fetch of a layer not valid, a compare with no run behind it and an
+  // expected byte of a table not valid make no access. They go down the
+  // pipeline as reads of zero, so that no word is read that was never
+  // written since the reset.
+  reg op_skip;
+
+  always @(*) begin
+    case (op_kind)
+      KD_TTI_OP_FETCH: op_skip = !tx_valid[op_layer];
+      KD_TTI_OP_CMP: op_skip = !run_live[op_layer];
+      KD_TTI_OP_EXP: op_skip = !exp_valid[op_layer];
+      default: op_skip = 1'b0;
+    endcase
+  end
+
+  wire op_result = op_valid && !op_write;
+  wire op_access = op_valid && !op_skip;
+
+  // armed error, stored by the next window write
+  reg inject_single;
+  reg inject_double;
+  wire inject_now = grant_win && (op_kind == KD_TTI_OP_WIN_WR);
+  wire [CODE_W-1:0] inject_mask = {
+    {(CODE_W - 8) {1'b0}},
+    inject_now && (inject_single || inject_double),
+    inject_now && inject_double,
+    6'd0
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_single <= 1'b0;
+      inject_double <= 1'b0;
+    end else begin
+      inject_single <= inj_ecc_single || (inject_single && !inject_now);
+      inject_double <= inj_ecc_double || (inject_double && !inject_now);
+    end
+  end
+
   reg ram_en;
   reg ram_we;
   reg [KD_TTI_ADDR_W-1:0] ram_addr;
   reg [CODE_W-1:0] ram_wr_data;
+  reg read_r1;
+  reg skip_r1;
   reg [TAG_W-1:0] tag_r1;
   wire [CODE_W-1:0] ram_rd_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_en <= 1'b0;
-      ram_we <= 1'b0;
+      ram_en  <= 1'b0;
+      ram_we  <= 1'b0;
+      read_r1 <= 1'b0;
+      skip_r1 <= 1'b0;
     end else begin
-      ram_en <= op_valid;
-      ram_we <= op_valid && op_write;
+      ram_en  <= op_access;
+      ram_we  <= op_access && op_write;
+      read_r1 <= op_result;
+      skip_r1 <= op_result && op_skip;
     end
   end
 
   always @(posedge clk) begin
     if (op_valid) begin
       ram_addr    <= op_addr;
-      ram_wr_data <= op_code;
+      ram_wr_data <= op_code ^ inject_mask;
       tag_r1      <= op_tag;
     end
   end
@@ -424,38 +467,33 @@ module kd_tti (
       .rd_data(ram_rd_data)
   );
 
-  // read data, with an injected error on the next word read
+  // read data, zero for a skipped read
   reg read_r2;
+  reg skip_r2;
   reg [TAG_W-1:0] tag_r2;
   reg read_r3;
   reg [TAG_W-1:0] tag_r3;
   reg [CODE_W-1:0] code_r3;
-  reg inject_single;
-  reg inject_double;
-  wire [CODE_W-1:0] inject_mask = inject_double ? {{(CODE_W - 2) {1'b0}}, 2'b11} :
-      inject_single ? {{(CODE_W - 1) {1'b0}}, 1'b1} : {CODE_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_r2       <= 1'b0;
-      read_r3       <= 1'b0;
-      inject_single <= 1'b0;
-      inject_double <= 1'b0;
+      read_r2 <= 1'b0;
+      skip_r2 <= 1'b0;
+      read_r3 <= 1'b0;
     end else begin
-      read_r2       <= ram_en && !ram_we;
-      read_r3       <= read_r2;
-      inject_double <= inj_ecc_double || (inject_double && !read_r2);
-      inject_single <= inj_ecc_single || (inject_single && !(read_r2 && !inject_double));
+      read_r2 <= read_r1;
+      skip_r2 <= skip_r1;
+      read_r3 <= read_r2;
     end
   end
 
   always @(posedge clk) begin
-    if (ram_en && !ram_we) begin
+    if (read_r1) begin
       tag_r2 <= tag_r1;
     end
     if (read_r2) begin
       tag_r3  <= tag_r2;
-      code_r3 <= ram_rd_data ^ inject_mask;
+      code_r3 <= skip_r2 ? {CODE_W{1'b0}} : ram_rd_data;
     end
   end
 
@@ -510,22 +548,21 @@ module kd_tti (
   kd_tti_accept u_accept (
       .clk           (clk),
       .rst_n         (rst_n),
+      .cfg_tim_mode  (cfg_tim_mode),
       .res_valid     (res_valid),
       .res_kind      (res_kind),
       .res_layer     (res_layer),
       .res_byte_index(res_index),
-      .res_contig    (res_contig),
       .res_byte      (res_byte),
       .res_stored    (res_stored),
       .res_double    (res_double),
+      .res_contig    (res_contig),
       .exp_valid     (exp_valid),
-      .exp_clear     (exp_clear),
       .cand_copy     (cand_copy),
       .prev_in_acc   (prev_in_acc),
+      .run_live      (run_live),
       .rx_valid      (rx_accepted),
-      .tim_sapi      (tim_sapi),
-      .tim_dapi      (tim_dapi),
-      .tim_known     (tim_known)
+      .tim           (tim)
   );
 
   // transmit bytes, zero for a table not valid or a double error
@@ -608,7 +645,7 @@ module kd_tti (
         if (!win_write) begin
           win_busy      <= 1'b0;
           win_done_q    <= 1'b1;
-          win_rdata_q   <= res_stored;
+          win_rdata_q   <= res_double ? 8'h00 : res_stored;
           win_rvalid_q  <= win_table_valid;
           win_runcorr_q <= res_double;
         end
@@ -643,22 +680,6 @@ module kd_tti (
   assign win_runcorr = win_runcorr_q;
 
   // status
-  reg [LAYERS-1:0] tim_q;
-  integer layer;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tim_q <= {LAYERS{1'b0}};
-    end else begin
-      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-        tim_q[layer] <= rx_accepted[layer] && exp_valid[layer] && tim_known[layer] &&
-            ((cfg_tim_mode[2*layer] && tim_sapi[layer]) ||
-             (cfg_tim_mode[2*layer+1] && tim_dapi[layer]));
-      end
-    end
-  end
-
-  assign tim = tim_q;
   assign st_tx_valid = tx_valid;
   assign st_exp_valid = exp_valid;
   assign st_rx_valid = rx_accepted;

@@ -1,0 +1,128 @@
+// Checks on the trail trace unit
+
+// disable iff reads the reset as a plain signal, which lint takes for a
+// synchronous use of an asynchronous reset
+/* verilator lint_off SYNCASYNCNET */
+module kd_tti_sva #(
+    parameter int RX_LAYERS = 8,
+    parameter int DEADLINE = 16,
+    parameter int WINDOW_LIMIT = 96
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fetch_req,
+    input logic tx_tti_valid,
+    input logic grant_fetch,
+    input logic grant_rx,
+    input logic grant_win,
+    input logic [2:0] op_kind,
+    input logic ram_en,
+    input logic rx_push,
+    input logic rx_lost,
+    input logic rx_busy,
+    input logic win_wr,
+    input logic win_rd,
+    input logic win_validate,
+    input logic win_invalidate,
+    input logic win_done
+);
+
+  localparam logic [2:0] OP_CMP = 3'd1;
+
+  wire win_cmd = win_wr || win_rd || win_validate || win_invalidate;
+
+  // accesses
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({grant_fetch, grant_rx, grant_win}))
+  else $error("two sources granted in one cycle");
+
+  a_access_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ram_en))
+  else $error("RAM enable unknown");
+
+  // received bytes: every byte of a queued frame gets its compare step
+  int queued_bytes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_bytes <= 0;
+    end else begin
+      queued_bytes <= queued_bytes + (rx_push && !rx_lost ? RX_LAYERS : 0) -
+          int'(grant_rx && op_kind == OP_CMP);
+    end
+  end
+
+  a_no_byte_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_lost)
+  else $error("a received frame found the queue full");
+
+  a_queue_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_busy |-> queued_bytes == 0)
+  else $error("queue empty with %0d bytes never served", $sampled(queued_bytes));
+
+  a_queue_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_push |-> ##[1:200] !rx_busy)
+  else $error("a received frame stayed queued for 200 cycles");
+
+  // transmit fetch
+  a_fetch_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_req |=> !fetch_req [* DEADLINE])
+  else $error("fetch requests closer than %0d cycles", DEADLINE);
+
+  a_fetch_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_req |-> ##[1:DEADLINE] tx_tti_valid)
+  else $error("transmit bytes not delivered within %0d cycles", DEADLINE);
+
+  // window: one command at a time, done exactly once
+  bit win_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_open <= 1'b0;
+    end else if (win_cmd) begin
+      win_open <= 1'b1;
+    end else if (win_done) begin
+      win_open <= 1'b0;
+    end
+  end
+
+  a_win_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) win_cmd |-> $onehot(
+      {win_wr, win_rd, win_validate, win_invalidate}
+  ) && !win_open)
+  else $error("window command while another runs, or two at once");
+
+  a_win_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) win_done |-> win_open && !win_cmd)
+  else $error("window done without a command");
+
+  a_win_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) win_cmd |=> !win_done [* 0: WINDOW_LIMIT] ##1
+                   win_done)
+  else $error("window command not done within %0d cycles", WINDOW_LIMIT);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind kd_tti kd_tti_sva #(
+    .RX_LAYERS(KD_TTI_RX_LAYERS),
+    .DEADLINE (KD_TTI_FETCH_DEADLINE)
+) u_kd_tti_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fetch_req     (fetch_req_r1),
+    .tx_tti_valid  (tx_tti_valid),
+    .grant_fetch   (grant_fetch),
+    .grant_rx      (grant_rx),
+    .grant_win     (grant_win),
+    .op_kind       (op_kind),
+    .ram_en        (ram_en),
+    .rx_push       (rx_valid_r1),
+    .rx_lost       (seq_rx_lost),
+    .rx_busy       (seq_rx_busy),
+    .win_wr        (win_wr),
+    .win_rd        (win_rd),
+    .win_validate  (win_validate),
+    .win_invalidate(win_invalidate),
+    .win_done      (win_done)
+);

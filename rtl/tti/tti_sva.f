@@ -1,0 +1,1 @@
+kd_tti_sva.sv
