@@ -161,3 +161,12 @@ TESTS += test-formal-ram
 test-formal-ram:
 	$(call kd_sim,dv/formal/ram/tb_fv_ram.f,tb_fv_ram,1,,$(BUILD)/test/formal_ram.log)
 	$(call kd_sim,dv/formal/ram/tb_fv_ram.f,tb_fv_ram,2,+DENSITY=100,$(BUILD)/test/formal_ram_full.log)
+
+# Trail trace sequencer: one access a cycle and no queued byte lost
+
+.PHONY: formal-tti
+FORMAL_PROOFS += tti
+formal: formal-tti
+
+formal-tti:
+	$(call kd_sby,tti,,tti)
