@@ -39,8 +39,10 @@ module tb_mgt;
   localparam [11:0] R_TTI_STATUS = 12'h22C;
   localparam [11:0] R_TCM_STATUS1 = 12'h230;
   localparam [11:0] R_DM_RESULT1 = 12'h250;
-  localparam [11:0] R_TCM_ALARM = 12'h270;
-  localparam [11:0] R_TCM_IRQ_EN = 12'h274;
+  localparam [11:0] R_TTI_ALARM = 12'h270;
+  localparam [11:0] R_TTI_IRQ_EN = 12'h274;
+  localparam [11:0] R_TCM_IRQ_EN = 12'h278;
+  localparam [11:0] R_TCM_ALARM1 = 12'h280;
   localparam [11:0] R_TCM_CNT0 = 12'h300;
 
   localparam [31:0] CMD_SNAPSHOT = 32'h1;
@@ -398,7 +400,8 @@ module tb_mgt;
   // tandem connection registers, and the datapath copy of the ones in the configuration set
   logic [31:0] m_tcm_ctrl[LEVELS], d_tcm_ctrl[LEVELS];
   logic [31:0] m_sm_tti, m_pm_tti, d_sm_tti, d_pm_tti;
-  logic [31:0] m_tti_addr, m_tti_wdata, m_tti_rdata, m_tcm_alarm, m_tcm_irq_en;
+  logic [31:0] m_tti_addr, m_tti_wdata, m_tti_rdata, m_tcm_irq_en, m_tti_alarm, m_tti_irq_en;
+  logic [31:0] m_tcm_alarm[LEVELS];
 
   task automatic model_mg_reset();
     m_ctrl = 32'h4;
@@ -418,8 +421,10 @@ module tb_mgt;
     m_tti_addr = 0;
     m_tti_wdata = 0;
     m_tti_rdata = 0;
-    m_tcm_alarm = 0;
+    foreach (m_tcm_alarm[k]) m_tcm_alarm[k] = 0;
     m_tcm_irq_en = 0;
+    m_tti_alarm = 0;
+    m_tti_irq_en = 0;
   endtask
 
   task automatic model_dp_reset();
@@ -568,12 +573,13 @@ module tb_mgt;
       R_MISMATCH: m_mismatch = data & 32'hF;
       R_TX_AID: m_tx_aid = data;
       R_RX_AID: m_rx_aid = data;
-      R_IRQ_EN: m_irq_en = data & 32'hFFF_FFFF;
+      R_IRQ_EN: m_irq_en = data & 32'h1FFF_FFFF;
       R_SM_TTI_CTRL: m_sm_tti = data & 32'h3400;
       R_PM_TTI_CTRL: m_pm_tti = data & 32'h3400;
       R_TTI_ADDR: m_tti_addr = data & 32'h373F;
       R_TTI_WDATA: m_tti_wdata = data & 32'hFF;
-      R_TCM_IRQ_EN: m_tcm_irq_en = data & 32'h3FF_FFFF;
+      R_TCM_IRQ_EN: m_tcm_irq_en = data & 32'hDFF;
+      R_TTI_IRQ_EN: m_tti_irq_en = data & 32'h3FF;
       R_LOAD_CTR_LO: m_load_ctr[31:0] = data;
       R_LOAD_CTR_HI: m_load_ctr[63:32] = data;
       default: ;
@@ -598,16 +604,25 @@ module tb_mgt;
     rd_check(R_LOAD_CTR_LO, m_load_ctr[31:0]);
     rd_check(R_LOAD_CTR_HI, m_load_ctr[63:32]);
     rd_check(R_IRQ_EN, m_irq_en);
-    rd_check(R_ALARM, m_alarm | ((m_tcm_alarm != 0) << 28));
+    rd_check(R_ALARM, alarm_expected());
     for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_CTRL1 + 4 * k, m_tcm_ctrl[k]);
     rd_check(R_SM_TTI_CTRL, m_sm_tti);
     rd_check(R_PM_TTI_CTRL, m_pm_tti);
     rd_check(R_TTI_ADDR, m_tti_addr);
     rd_check(R_TTI_WDATA, m_tti_wdata);
     rd_check(R_TTI_RDATA, m_tti_rdata);
-    rd_check(R_TCM_ALARM, m_tcm_alarm);
+    for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_ALARM1 + 4 * k, m_tcm_alarm[k]);
+    rd_check(R_TTI_ALARM, m_tti_alarm);
     rd_check(R_TCM_IRQ_EN, m_tcm_irq_en);
+    rd_check(R_TTI_IRQ_EN, m_tti_irq_en);
   endtask
+
+  // ALARM with its bit 28, the summary of the tandem connection and trail trace alarms
+  function automatic logic [31:0] alarm_expected();
+    bit any = m_tti_alarm != 0;
+    foreach (m_tcm_alarm[k]) any |= m_tcm_alarm[k] != 0;
+    return m_alarm | (32'(any) << 28);
+  endfunction
 
   // datapath traffic and its record
   bit traffic = 0;
@@ -978,8 +993,12 @@ module tb_mgt;
     check_cfg("after the start tests");
   endtask
 
+  // bits 8:0 only for a level whose receive side monitors or sinks, in the datapath's mode
   function automatic logic [31:0] tcm_status_expected(input int k);
-    return {20'd0, tcm_st[k][11:8], tti_tim[k+2], tcm_st[k][6:0]};
+    logic [1:0] rx_mode = d_tcm_ctrl[k][2:1];
+    logic [8:0] defects = {tcm_st[k][8], tti_tim[k+2], tcm_st[k][6:0]};
+    if (rx_mode != 2'd1 && rx_mode != 2'd2) defects = 0;
+    return {20'd0, tcm_st[k][11:9], defects};
   endfunction
 
   task automatic check_tcm_status(input string when);
@@ -987,34 +1006,50 @@ module tb_mgt;
       rd_check(R_TCM_STATUS1 + 4 * k, tcm_status_expected(k));
       rd_check(R_DM_RESULT1 + 4 * k, tcm_st[k][10] ? {16'd0, dm_result[k]} : 32'd0);
     end
-    rd_check(R_TTI_STATUS, {tti_tim, tti_rx_valid, tti_exp_valid, 1'b0, tti_tx_valid});
+    rd_check(R_TTI_STATUS, {tti_tim, tti_rx_valid, tti_exp_valid, tti_tx_valid[6:1], 1'b0,
+                            tti_tx_valid[0]});
   endtask
 
-  // every level's defects set its own TCM_ALARM bits
-  function automatic logic [25:0] tcm_defects();
-    logic [25:0] d = 0;
+  // the defects of the status set the alarm bits of the same positions
+  task automatic model_tcm_defects();
+    for (int k = 0; k < LEVELS; k++) m_tcm_alarm[k][8:0] |= tcm_status_expected(k);
+    m_tti_alarm[7:0] |= tti_tim;
+  endtask
+
+  task automatic clear_tcm_alarms();
     for (int k = 0; k < LEVELS; k++) begin
-      d[4*k]   = tcm_st[k][8];
-      d[4*k+1] = tcm_st[k][6];
+      wr(R_TCM_ALARM1 + 4 * k, 32'hFFFF_FFFF);
+      m_tcm_alarm[k] = 0;
     end
-    return d;
-  endfunction
+    wr(R_TTI_ALARM, 32'hFFFF_FFFF);
+    m_tti_alarm = 0;
+  endtask
 
   task automatic test_tcm_status();
+    // each level in each receive mode in turn
     for (int pass = 0; pass < 8; pass++) begin
+      for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, ((pass + k) % 4) << 1);
+      wait_idle("receive modes");
+      model_handoff();
+      // the last status, seen in the new modes
+      model_tcm_defects();
       for (int k = 0; k < LEVELS; k++) begin
         tcm_st[k] = $urandom();
         dm_result[k] = $urandom();
       end
       {tti_tim, tti_rx_valid, tti_exp_valid, tti_tx_valid} = {$urandom(), $urandom()};
-      m_tcm_alarm |= tcm_defects();
+      model_tcm_defects();
       repeat (5) @(posedge pclk);
       check_tcm_status("random status");
-      rd_check(R_TCM_ALARM, m_tcm_alarm);
+      for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_ALARM1 + 4 * k, m_tcm_alarm[k]);
+      rd_check(R_TTI_ALARM, m_tti_alarm);
+      rd_check(R_ALARM, alarm_expected());
     end
 
     // a result that changes while DONE is set stays hidden until the synchronizer has settled
     for (int k = 0; k < LEVELS; k++) tcm_st[k] = 0;
+    tti_tim = 0;
+    {tti_rx_valid, tti_exp_valid, tti_tx_valid} = 0;
     repeat (5) @(posedge pclk);
     check_tcm_status("cleared status");
     @(negedge clk);
@@ -1024,21 +1059,20 @@ module tb_mgt;
     rd_check(R_DM_RESULT1 + 8, 32'h0000_BEEF);
     rd_check(R_TCM_STATUS1 + 8, 32'h0000_0400);
     tcm_st[2][10] = 1'b0;
-    tti_tim = 0;
-    {tti_rx_valid, tti_exp_valid, tti_tx_valid} = 0;
     repeat (5) @(posedge pclk);
     check_tcm_status("cleared status");
-    wr(R_TCM_ALARM, 32'hFFFF_FFFF);
-    m_tcm_alarm = 0;
-    rd_check(R_TCM_ALARM, 0);
-    rd_check(R_ALARM, m_alarm);
+    clear_tcm_alarms();
+    for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, 0);
+    wait_idle("transparent levels");
+    model_handoff();
+    check_all_regs("after the status test");
   endtask
 
-  task automatic pulse_tcm_event(input int bit_index);
+  task automatic pulse_tcm_event(input int level, input int bit_index);
     @(negedge clk);
-    if (bit_index == 24 || bit_index == 25) ev_tti_ecc[bit_index-24] = 1'b1;
-    else if (bit_index % 4 == 2) ev_dm_done[bit_index/4] = 1'b1;
-    else ev_dm_failed[bit_index/4] = 1'b1;
+    if (level < 0) ev_tti_ecc[bit_index-8] = 1'b1;
+    else if (bit_index == 10) ev_dm_done[level] = 1'b1;
+    else ev_dm_failed[level] = 1'b1;
     @(negedge clk);
     ev_tti_ecc = 0;
     ev_dm_done = 0;
@@ -1046,80 +1080,92 @@ module tb_mgt;
   endtask
 
   task automatic test_tcm_alarms();
-    logic [31:0] d;
-    bit err;
     wr(R_ALARM, 32'hFFF_FFFF);
     m_alarm = 0;
-    wr(R_TCM_ALARM, 32'h3FF_FFFF);
-    m_tcm_alarm = 0;
+    clear_tcm_alarms();
     wr_cfg(R_IRQ_EN, 0);
     wr_cfg(R_TCM_IRQ_EN, 0);
+    wr_cfg(R_TTI_IRQ_EN, 0);
     check_all_regs("before the tandem connection alarms");
 
-    // each event sets its own bit, ALARM bit 28 shows any of them, and the enable makes irq
-    for (int k = 0; k < LEVELS; k++) begin
-      for (int e = 2; e < 4; e++) begin
-        int b = 4 * k + e;
-        pulse_tcm_event(b);
+    // each event sets its own bit, ALARM bit 28 shows it, and its own enable makes irq
+    for (int k = -1; k < LEVELS; k++) begin
+      for (int e = 0; e < 2; e++) begin
+        int b = (k < 0 ? 8 : 10) + e;
+        logic [11:0] reg_addr = k < 0 ? R_TTI_ALARM : R_TCM_ALARM1 + 4 * k;
+        logic [11:0] en_addr = k < 0 ? R_TTI_IRQ_EN : R_TCM_IRQ_EN;
+        pulse_tcm_event(k, b);
         repeat (12) @(posedge pclk);
-        m_tcm_alarm[b] = 1'b1;
-        rd_check(R_TCM_ALARM, m_tcm_alarm);
+        rd_check(reg_addr, 32'h1 << b);
         rd_check(R_ALARM, 32'h1000_0000);
         check(irq == 1'b0, "irq from a disabled tandem connection alarm");
-        wr_cfg(R_TCM_IRQ_EN, 32'h1 << b);
+        wr_cfg(en_addr, 32'h1 << b);
         repeat (2) @(posedge pclk);
-        check(irq == 1'b1, $sformatf("irq low with TCM_ALARM bit %0d enabled", b));
+        check(irq == 1'b1, $sformatf("irq low with alarm bit %0d of %03x enabled", b, reg_addr));
         wr(R_ALARM, 32'h1000_0000);
         rd_check(R_ALARM, 32'h1000_0000);
-        wr(R_TCM_ALARM, 32'h1 << b);
-        m_tcm_alarm[b] = 1'b0;
-        rd_check(R_TCM_ALARM, 0);
+        wr(reg_addr, 32'h1 << b);
+        rd_check(reg_addr, 0);
         rd_check(R_ALARM, 0);
         repeat (2) @(posedge pclk);
         check(irq == 1'b0, "irq high after the tandem connection clear");
-        wr_cfg(R_TCM_IRQ_EN, 0);
+        wr_cfg(en_addr, 0);
       end
     end
-    for (int b = 24; b < 26; b++) begin
-      pulse_tcm_event(b);
-      repeat (12) @(posedge pclk);
-      m_tcm_alarm[b] = 1'b1;
-      rd_check(R_TCM_ALARM, m_tcm_alarm);
-      wr(R_TCM_ALARM, 32'h1 << b);
-      m_tcm_alarm[b] = 1'b0;
-      rd_check(R_TCM_ALARM, 0);
-    end
 
-    // bit 28 of IRQ_EN does not exist, so only TCM_IRQ_EN enables these alarms
+    // IRQ_EN bit 28 enables every one of them at once
     wr_cfg(R_IRQ_EN, 32'h1000_0000);
-    rd_check(R_IRQ_EN, 0);
-    pulse_tcm_event(25);
+    rd_check(R_IRQ_EN, 32'h1000_0000);
+    pulse_tcm_event(3, 11);
     repeat (12) @(posedge pclk);
-    m_tcm_alarm[25] = 1'b1;
-    check(irq == 1'b0, "irq from ALARM bit 28 alone");
-    wr(R_TCM_ALARM, 32'h1 << 25);
-    m_tcm_alarm[25] = 1'b0;
+    m_tcm_alarm[3][11] = 1'b1;
+    check(irq == 1'b1, "irq low with IRQ_EN bit 28 and a TCM alarm");
+    wr(R_TCM_ALARM1 + 12, 32'h800);
+    m_tcm_alarm[3] = 0;
+    repeat (2) @(posedge pclk);
+    check(irq == 1'b0, "irq high after the last TCM alarm was cleared");
+    wr_cfg(R_IRQ_EN, 0);
 
-    // a level's trail signal fail and BDI hold their bits for as long as they last
-    tcm_st[4][8] = 1'b1;
+    // a level's defect holds its bit for as long as it lasts, and TCM_IRQ_EN covers every level
+    wr_cfg(R_TCM_CTRL1 + 20, 32'h4);
+    wait_idle("sink on TCM6");
+    model_handoff();
+    tcm_st[5][8] = 1'b1;
     tcm_st[5][6] = 1'b1;
-    wr_cfg(R_TCM_IRQ_EN, 32'h1 << 21);
+    tcm_st[4][8] = 1'b1;
+    wr_cfg(R_TCM_IRQ_EN, 32'h1 << 6);
+    rd_check(R_TCM_IRQ_EN, 32'h1 << 6);
+    wr_cfg(R_TCM_IRQ_EN, 32'hFFFF_FFFF);
+    rd_check(R_TCM_IRQ_EN, 32'hDFF);
+    wr_cfg(R_TCM_IRQ_EN, 32'h1 << 6);
     repeat (5) @(posedge pclk);
-    m_tcm_alarm[16] = 1'b1;
-    m_tcm_alarm[21] = 1'b1;
-    wr(R_TCM_ALARM, 32'h3FF_FFFF);
-    rd_check(R_TCM_ALARM, m_tcm_alarm);
+    model_tcm_defects();
+    wr(R_TCM_ALARM1 + 20, 32'hFFF);
+    rd_check(R_TCM_ALARM1 + 20, 32'h140);
+    rd_check(R_TCM_ALARM1 + 16, 0);
     check(irq == 1'b1, "irq low during BDI of level 6");
-    tcm_st[4][8] = 1'b0;
+    tcm_st[5][8] = 1'b0;
     tcm_st[5][6] = 1'b0;
+    tcm_st[4][8] = 1'b0;
     repeat (5) @(posedge pclk);
-    wr(R_TCM_ALARM, 32'h3FF_FFFF);
-    m_tcm_alarm = 0;
-    rd_check(R_TCM_ALARM, 0);
+    clear_tcm_alarms();
     repeat (2) @(posedge pclk);
     check(irq == 1'b0, "irq high after BDI of level 6 ended and was cleared");
     wr_cfg(R_TCM_IRQ_EN, 0);
-    wr_cfg(R_IRQ_EN, 0);
+    wr_cfg(R_TCM_CTRL1 + 20, 0);
+    wait_idle("transparent TCM6");
+    model_handoff();
+
+    // trace mismatch of any layer sets TTI_ALARM, whatever the level's mode
+    tti_tim = 8'h81;
+    repeat (5) @(posedge pclk);
+    m_tti_alarm = 32'h81;
+    wr(R_TTI_ALARM, 32'h3FF);
+    rd_check(R_TTI_ALARM, 32'h81);
+    rd_check(R_TCM_STATUS1 + 20, 0);
+    tti_tim = 0;
+    repeat (5) @(posedge pclk);
+    clear_tcm_alarms();
     check_all_regs("after the tandem connection alarms");
   endtask
 
@@ -1197,10 +1243,11 @@ module tb_mgt;
     wr(12'h02C, 1, 1);
     wr(12'h088, 1, 1);
     wr(12'h158, 1, 1);
-    wr(12'h278, 1, 1);
+    wr(12'h27C, 1, 1);
+    wr(12'h298, 1, 1);
     wr(12'h248, 1, 1);
     wr(12'h338, 1, 1);
-    rd_check(12'h278, 0, 1);
+    rd_check(12'h27C, 0, 1);
     rd_check(12'h338, 0, 1);
     rd_check(12'h2FC, 0, 1);
     wr(12'hFFC, 1, 1);
@@ -1422,7 +1469,7 @@ module tb_mgt;
     tti_ecc_traffic = 0;
     repeat (20) @(posedge clk);
     repeat (12) @(posedge pclk);
-    wr(R_TCM_ALARM, 32'h3FF_FFFF);
+    clear_tcm_alarms();
   endtask
 
   task automatic test_saturation();

@@ -31,8 +31,10 @@ localparam [11:0] KD_REG_TTI_RDATA = 12'h228;
 localparam [11:0] KD_REG_TTI_STATUS = 12'h22C;
 localparam [11:0] KD_REG_TCM_STATUS_BASE = 12'h230;
 localparam [11:0] KD_REG_DM_RESULT_BASE = 12'h250;
-localparam [11:0] KD_REG_TCM_ALARM = 12'h270;
-localparam [11:0] KD_REG_TCM_IRQ_EN = 12'h274;
+localparam [11:0] KD_REG_TTI_ALARM = 12'h270;
+localparam [11:0] KD_REG_TTI_IRQ_EN = 12'h274;
+localparam [11:0] KD_REG_TCM_IRQ_EN = 12'h278;
+localparam [11:0] KD_REG_TCM_ALARM_BASE = 12'h280;
 
 // snapshot bank: event counters, PRBS counters, 64-bit values
 localparam [11:0] KD_REG_CNT_BASE = 12'h100;
@@ -148,6 +150,7 @@ localparam KD_AL_TCM = 28;
 localparam KD_AL_DEFECTS = 10;
 localparam KD_AL_EVENTS = 18;
 localparam KD_AL_W = 28;
+localparam KD_IRQ_EN_W = 29;
 
 // tandem connection levels and trail trace layers (0 SM, 1 PM, 2 to 7 TCM1 to TCM6)
 localparam KD_MGT_LEVELS = 6;
@@ -200,15 +203,18 @@ localparam KD_TCM_ST_DM_FAILED = 11;
 localparam KD_TCM_ST_W = 12;
 localparam KD_DM_RESULT_W = 16;
 
-// TCM_ALARM and TCM_IRQ_EN: four bits per level from bit 4(k-1), then the table errors
-localparam KD_TAL_TSF = 0;
-localparam KD_TAL_BDI = 1;
-localparam KD_TAL_DM_DONE = 2;
-localparam KD_TAL_DM_FAILED = 3;
-localparam KD_TAL_PER_LEVEL = 4;
-localparam KD_TAL_TTI_ECC_SINGLE = 24;
-localparam KD_TAL_TTI_ECC_DOUBLE = 25;
-localparam KD_TAL_W = 26;
+// TCM_ALARMk and TCM_IRQ_EN: the defects of TCM_STATUSk bits 8:0, then the measurement events
+localparam KD_TAL_DEFECTS = 9;
+localparam KD_TAL_DM_DONE = 10;
+localparam KD_TAL_DM_FAILED = 11;
+localparam KD_TAL_W = 12;
+localparam [31:0] KD_TAL_MASK = 32'h0000_0DFF;
+
+// TTI_ALARM and TTI_IRQ_EN
+localparam KD_TTIAL_TIM = 0;
+localparam KD_TTIAL_ECC_SINGLE = 8;
+localparam KD_TTIAL_ECC_DOUBLE = 9;
+localparam KD_TTIAL_W = 10;
 
 // event counter index, offset = KD_REG_CNT_BASE + 4 * index
 localparam KD_CNT_FEC_CORR = 0;

@@ -373,17 +373,22 @@ module kd_mgt (
   wire [DM_RESULT_ALL-1:0] mgt_dm_result_s;
   wire [DM_RESULT_ALL-1:0] mgt_dm_result_p;
   wire [TTI_ST_W-1:0] mgt_tti_status_c = {
-    st_tti_tim, st_tti_rx_valid, st_tti_exp_valid, 1'b0, st_tti_tx_valid
+    st_tti_tim,
+    st_tti_rx_valid,
+    st_tti_exp_valid,
+    st_tti_tx_valid[KD_MGT_TX_LAYERS-1:1],
+    1'b0,
+    st_tti_tx_valid[0]
   };
   wire [TTI_ST_W-1:0] mgt_tti_status_p;
 
   genvar lvl;
   generate
     for (lvl = 0; lvl < KD_MGT_LEVELS; lvl = lvl + 1) begin : g_tcm_status
-      assign mgt_tcm_status_c[KD_TCM_ST_W*lvl+:KD_TCM_ST_W] = {
-        st_dm_failed[lvl],
-        st_dm_done[lvl],
-        st_dm_running[lvl],
+      // a level with a transparent receive side shows no defects, whatever the tables find
+      wire [1:0] rx_mode = cfg_tcm_rx_mode[2*lvl+:2];
+      wire rx_checked = (rx_mode == 2'd1) || (rx_mode == 2'd2);
+      wire [KD_TAL_DEFECTS-1:0] defects = {
         st_tcm_tsf[lvl],
         st_tti_tim[lvl+2],
         st_tcm_bdi[lvl],
@@ -393,6 +398,12 @@ module kd_mgt (
         st_tcm_lck[lvl],
         st_tcm_ais[lvl],
         st_tcm_ltc[lvl]
+      };
+      assign mgt_tcm_status_c[KD_TCM_ST_W*lvl+:KD_TCM_ST_W] = {
+        st_dm_failed[lvl],
+        st_dm_done[lvl],
+        st_dm_running[lvl],
+        defects & {KD_TAL_DEFECTS{rx_checked}}
       };
     end
   endgenerate

@@ -46,6 +46,7 @@ module kd_mgt_regs (
   `include "kd_sec.vh"
 
   localparam TTI_ST_W = KD_TTI_ST_TIM + KD_MGT_LAYERS;
+  localparam TAL_ALL = KD_MGT_LEVELS * KD_TAL_W;
   localparam TCM_EVENTS = 2 * KD_MGT_LEVELS + 2;
   localparam TTI_RDATA_W = KD_TTI_RDATA_UNCORR + 1;
 
@@ -108,7 +109,7 @@ module kd_mgt_regs (
   reg [7:0] key_staged_q;
   reg [KD_CTR_W-1:0] load_ctr_q;
   reg [KD_AL_W-1:0] alarm_q;
-  reg [KD_AL_W-1:0] irq_en_q;
+  reg [KD_IRQ_EN_W-1:0] irq_en_q;
   reg cfg_pending_q;
   reg [KD_TCM_CTRL_W-1:0] tcm_ctrl_q[0:KD_MGT_LEVELS-1];
   reg [KD_TCM_CTRL_W-1:0] sm_tti_ctrl_q;
@@ -116,8 +117,10 @@ module kd_mgt_regs (
   reg [KD_TCM_CTRL_W-1:0] tti_addr_q;
   reg [7:0] tti_wdata_q;
   reg [TTI_RDATA_W-1:0] tti_rdata_q;
-  reg [KD_TAL_W-1:0] tcm_alarm_q;
+  reg [TAL_ALL-1:0] tcm_alarm_q;
   reg [KD_TAL_W-1:0] tcm_irq_en_q;
+  reg [KD_TTIAL_W-1:0] tti_alarm_q;
+  reg [KD_TTIAL_W-1:0] tti_irq_en_q;
 
   // access decode
   wire access = psel && penable;
@@ -159,8 +162,10 @@ module kd_mgt_regs (
   wire sel_tti_status = aligned && (paddr == KD_REG_TTI_STATUS);
   wire sel_tcm_status = aligned && (word >= 10'd140) && (word < 10'd140 + KD_MGT_LEVELS[9:0]);
   wire sel_dm_result = aligned && (word >= 10'd148) && (word < 10'd148 + KD_MGT_LEVELS[9:0]);
-  wire sel_tcm_alarm = aligned && (paddr == KD_REG_TCM_ALARM);
+  wire sel_tti_alarm = aligned && (paddr == KD_REG_TTI_ALARM);
+  wire sel_tti_irq_en = aligned && (paddr == KD_REG_TTI_IRQ_EN);
   wire sel_tcm_irq_en = aligned && (paddr == KD_REG_TCM_IRQ_EN);
+  wire sel_tcm_alarm = aligned && (word >= 10'd160) && (word < 10'd160 + KD_MGT_LEVELS[9:0]);
   wire [2:0] level_index = word[2:0] - 3'd4;
   wire [2:0] ctrl_index = word[2:0];
 
@@ -170,10 +175,11 @@ module kd_mgt_regs (
   wire         sel_readable = sel_id || sel_version || sel_config || sel_ctr_lo || sel_ctr_hi ||
                               sel_status || sel_lane_lock || sel_alarm || sel_irq_en || sel_bank ||
                               sel_tti_addr || sel_tti_wdata || sel_tcm_ro || sel_tcm_alarm ||
-                              sel_tcm_irq_en;
+                              sel_tcm_irq_en || sel_tti_alarm || sel_tti_irq_en;
   wire         sel_writable = sel_config || sel_cmd || sel_inject || sel_key || sel_ctr_lo ||
                               sel_ctr_hi || sel_alarm || sel_irq_en || sel_tti_addr ||
-                              sel_tti_wdata || sel_tcm_alarm || sel_tcm_irq_en;
+                              sel_tti_wdata || sel_tcm_alarm || sel_tcm_irq_en || sel_tti_alarm ||
+                              sel_tti_irq_en;
 
   // bank row: counters 0-25, PRBS 26-45, tandem connection counters 46-59, value words 60-67
   always @* begin
@@ -273,14 +279,17 @@ module kd_mgt_regs (
   reg [KD_TCM_CTRL_W-1:0] ctrl_rd;
   reg [KD_TCM_ST_W-1:0] status_rd;
   reg [KD_DM_RESULT_W-1:0] result_rd;
+  reg [KD_TAL_W-1:0] tcm_alarm_rd;
   integer rd_level;
   always @* begin
-    ctrl_rd   = {KD_TCM_CTRL_W{1'b0}};
+    ctrl_rd = {KD_TCM_CTRL_W{1'b0}};
+    tcm_alarm_rd = {KD_TAL_W{1'b0}};
     status_rd = {KD_TCM_ST_W{1'b0}};
     result_rd = {KD_DM_RESULT_W{1'b0}};
     for (rd_level = 0; rd_level < KD_MGT_LEVELS; rd_level = rd_level + 1) begin
       if (ctrl_index == rd_level[2:0]) begin
         ctrl_rd = tcm_ctrl_q[rd_level];
+        tcm_alarm_rd = tcm_alarm_q[KD_TAL_W*rd_level+:KD_TAL_W];
       end
       if (level_index == rd_level[2:0]) begin
         status_rd = dp_tcm_status[KD_TCM_ST_W*rd_level+:KD_TCM_ST_W];
@@ -315,8 +324,8 @@ module kd_mgt_regs (
         sel_ctr_hi: prdata = load_ctr_q[63:32];
         sel_status: prdata = status_word;
         sel_lane_lock: prdata = {12'd0, dp_lane_lock & {20{dp_ready}}};
-        sel_alarm: prdata = {{(31 - KD_AL_W) {1'b0}}, |tcm_alarm_q, alarm_q};
-        sel_irq_en: prdata = {{(32 - KD_AL_W) {1'b0}}, irq_en_q};
+        sel_alarm: prdata = {{(31 - KD_AL_W) {1'b0}}, tcm_any, alarm_q};
+        sel_irq_en: prdata = {{(32 - KD_IRQ_EN_W) {1'b0}}, irq_en_q};
         sel_bank: prdata = bank_rdata;
         sel_tcm_ctrl: prdata = {18'd0, ctrl_rd};
         sel_sm_tti: prdata = {18'd0, sm_tti_ctrl_q};
@@ -327,8 +336,10 @@ module kd_mgt_regs (
         sel_tti_status: prdata = dp_tti_status & {TTI_ST_W{dp_ready}};
         sel_tcm_status: prdata = {20'd0, status_rd & {KD_TCM_ST_W{dp_ready}}};
         sel_dm_result: prdata = {16'd0, result_rd & {KD_DM_RESULT_W{dp_ready}}};
-        sel_tcm_alarm: prdata = {{(32 - KD_TAL_W) {1'b0}}, tcm_alarm_q};
+        sel_tcm_alarm: prdata = {{(32 - KD_TAL_W) {1'b0}}, tcm_alarm_rd};
         sel_tcm_irq_en: prdata = {{(32 - KD_TAL_W) {1'b0}}, tcm_irq_en_q};
+        sel_tti_alarm: prdata = {{(32 - KD_TTIAL_W) {1'b0}}, tti_alarm_q};
+        sel_tti_irq_en: prdata = {{(32 - KD_TTIAL_W) {1'b0}}, tti_irq_en_q};
         default: prdata = 32'd0;
       endcase
     end
@@ -346,13 +357,14 @@ module kd_mgt_regs (
       tti_addr_q    <= {KD_TCM_CTRL_W{1'b0}};
       tti_wdata_q   <= 8'd0;
       tcm_irq_en_q  <= {KD_TAL_W{1'b0}};
+      tti_irq_en_q  <= {KD_TTIAL_W{1'b0}};
       ctrl_q        <= KD_CTRL_RESET[8:0];
       lof_thr_q     <= KD_THR_RESET;
       lom_thr_q     <= KD_THR_RESET;
       mismatch_q    <= KD_MISMATCH_RESET[3:0];
       tx_aid_q      <= 32'd0;
       rx_aid_q      <= 32'd0;
-      irq_en_q      <= {KD_AL_W{1'b0}};
+      irq_en_q      <= {KD_IRQ_EN_W{1'b0}};
     end else if (wr_ok) begin
       if (sel_ctrl) ctrl_q <= pwdata[8:0] & KD_CTRL_MASK[8:0];
       if (sel_lof) lof_thr_q <= pwdata;
@@ -360,7 +372,7 @@ module kd_mgt_regs (
       if (sel_mismatch) mismatch_q <= pwdata[3:0];
       if (sel_tx_aid) tx_aid_q <= pwdata;
       if (sel_rx_aid) rx_aid_q <= pwdata;
-      if (sel_irq_en) irq_en_q <= pwdata[KD_AL_W-1:0];
+      if (sel_irq_en) irq_en_q <= pwdata[KD_IRQ_EN_W-1:0];
       if (sel_tcm_ctrl)
         tcm_ctrl_q[ctrl_index] <= pwdata[KD_TCM_CTRL_W-1:0] & KD_TCM_CTRL_MASK[KD_TCM_CTRL_W-1:0];
       if (sel_sm_tti)
@@ -370,7 +382,8 @@ module kd_mgt_regs (
       if (sel_tti_addr)
         tti_addr_q <= pwdata[KD_TCM_CTRL_W-1:0] & KD_TTI_ADDR_MASK[KD_TCM_CTRL_W-1:0];
       if (sel_tti_wdata) tti_wdata_q <= pwdata[7:0];
-      if (sel_tcm_irq_en) tcm_irq_en_q <= pwdata[KD_TAL_W-1:0];
+      if (sel_tcm_irq_en) tcm_irq_en_q <= pwdata[KD_TAL_W-1:0] & KD_TAL_MASK[KD_TAL_W-1:0];
+      if (sel_tti_irq_en) tti_irq_en_q <= pwdata[KD_TTIAL_W-1:0];
     end
   end
 
@@ -502,33 +515,48 @@ module kd_mgt_regs (
   wire [KD_AL_W-1:0] alarm_set = {dp_events, defects & {KD_AL_DEFECTS{dp_ready}}};
   wire [KD_AL_W-1:0] alarm_clear = (wr_ok && sel_alarm) ? pwdata[KD_AL_W-1:0] : {KD_AL_W{1'b0}};
 
-  // tandem connection alarms: trail signal fail and BDI per level, measurement and table events
-  wire [KD_TAL_W-1:0] tcm_alarm_set;
+  // Tandem connection alarms: the defects of each level's status and its measurement events, and
+  // the trace mismatches and table errors. ALARM bit 28 is their summary.
+  wire [TAL_ALL-1:0] tcm_alarm_set;
+  wire [TAL_ALL-1:0] tcm_alarm_clear;
+  wire [TAL_ALL-1:0] tcm_irq_en_all;
   genvar lvl;
   generate
     for (lvl = 0; lvl < KD_MGT_LEVELS; lvl = lvl + 1) begin : g_tcm_alarm
-      wire [KD_TCM_ST_W-1:0] st = dp_tcm_status[KD_TCM_ST_W*lvl+:KD_TCM_ST_W];
-      assign tcm_alarm_set[KD_TAL_PER_LEVEL*lvl+KD_TAL_TSF] = st[KD_TCM_ST_TSF] && dp_ready;
-      assign tcm_alarm_set[KD_TAL_PER_LEVEL*lvl+KD_TAL_BDI] = st[KD_TCM_ST_BDI] && dp_ready;
-      assign tcm_alarm_set[KD_TAL_PER_LEVEL*lvl+KD_TAL_DM_DONE] = dp_tcm_events[lvl];
-      assign tcm_alarm_set[KD_TAL_PER_LEVEL*lvl+KD_TAL_DM_FAILED] =
-          dp_tcm_events[KD_MGT_LEVELS+lvl];
+      wire [KD_TAL_DEFECTS-1:0] level_defects = dp_tcm_status[KD_TCM_ST_W*lvl+:KD_TAL_DEFECTS];
+      assign tcm_alarm_set[KD_TAL_W*lvl+:KD_TAL_W] = {
+        dp_tcm_events[KD_MGT_LEVELS+lvl],
+        dp_tcm_events[lvl],
+        1'b0,
+        level_defects & {KD_TAL_DEFECTS{dp_ready}}
+      };
+      assign tcm_alarm_clear[KD_TAL_W*lvl+:KD_TAL_W] =
+          (wr_ok && sel_tcm_alarm && (ctrl_index == lvl)) ? pwdata[KD_TAL_W-1:0] : {KD_TAL_W{1'b0}};
+      assign tcm_irq_en_all[KD_TAL_W*lvl+:KD_TAL_W] = tcm_irq_en_q;
     end
   endgenerate
-  assign tcm_alarm_set[KD_TAL_TTI_ECC_SINGLE] = dp_tcm_events[2*KD_MGT_LEVELS];
-  assign tcm_alarm_set[KD_TAL_TTI_ECC_DOUBLE] = dp_tcm_events[2*KD_MGT_LEVELS+1];
-  wire [KD_TAL_W-1:0] tcm_alarm_clear = (wr_ok && sel_tcm_alarm) ? pwdata[KD_TAL_W-1:0] :
-      {KD_TAL_W{1'b0}};
+
+  wire [KD_TTIAL_W-1:0] tti_alarm_set = {
+    dp_tcm_events[2*KD_MGT_LEVELS+1],
+    dp_tcm_events[2*KD_MGT_LEVELS],
+    dp_tti_status[KD_TTI_ST_TIM+:KD_MGT_LAYERS] & {KD_MGT_LAYERS{dp_ready}}
+  };
+  wire [KD_TTIAL_W-1:0] tti_alarm_clear = (wr_ok && sel_tti_alarm) ? pwdata[KD_TTIAL_W-1:0] :
+      {KD_TTIAL_W{1'b0}};
+  wire tcm_any = |tcm_alarm_q || |tti_alarm_q;
 
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       alarm_q     <= {KD_AL_W{1'b0}};
-      tcm_alarm_q <= {KD_TAL_W{1'b0}};
+      tcm_alarm_q <= {TAL_ALL{1'b0}};
+      tti_alarm_q <= {KD_TTIAL_W{1'b0}};
       irq         <= 1'b0;
     end else begin
-      alarm_q     <= (alarm_q & ~alarm_clear) | alarm_set;
+      alarm_q <= (alarm_q & ~alarm_clear) | alarm_set;
       tcm_alarm_q <= (tcm_alarm_q & ~tcm_alarm_clear) | tcm_alarm_set;
-      irq         <= |(alarm_q & irq_en_q) || |(tcm_alarm_q & tcm_irq_en_q);
+      tti_alarm_q <= (tti_alarm_q & ~tti_alarm_clear) | tti_alarm_set;
+      irq         <= |({tcm_any, alarm_q} & irq_en_q) || |(tcm_alarm_q & tcm_irq_en_all) ||
+                     |(tti_alarm_q & tti_irq_en_q);
     end
   end
 

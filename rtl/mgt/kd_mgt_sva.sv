@@ -37,6 +37,8 @@ module kd_mgt_sva (
     irq_en,
     tcm_alarm,
     tcm_irq_en,
+    tti_alarm,
+    tti_irq_en,
     irq
 );
 
@@ -76,9 +78,11 @@ module kd_mgt_sva (
   input logic zeroize;
   input logic [KD_AL_W-1:0] alarm;
   input logic [KD_AL_W-1:0] alarm_set;
-  input logic [KD_AL_W-1:0] irq_en;
-  input logic [KD_TAL_W-1:0] tcm_alarm;
+  input logic [KD_IRQ_EN_W-1:0] irq_en;
+  input logic [KD_MGT_LEVELS*KD_TAL_W-1:0] tcm_alarm;
   input logic [KD_TAL_W-1:0] tcm_irq_en;
+  input logic [KD_TTIAL_W-1:0] tti_alarm;
+  input logic [KD_TTIAL_W-1:0] tti_irq_en;
   input logic irq;
 
   // APB
@@ -164,12 +168,14 @@ module kd_mgt_sva (
   assert property (@(posedge clk) disable iff (!rst_n) win_done |-> win_wait);
 
   // sticky alarms: a set wins over a clear in the same cycle, and irq follows a cycle later
-  reg [KD_AL_W-1:0] alarm_set_q;
-  reg               irq_next_q;
+  reg  [KD_AL_W-1:0] alarm_set_q;
+  reg                irq_next_q;
+  wire               tcm_any = |tcm_alarm || |tti_alarm;
 
   always_ff @(posedge pclk) begin
     alarm_set_q <= alarm_set;
-    irq_next_q  <= |(alarm & irq_en) || |(tcm_alarm & tcm_irq_en);
+    irq_next_q  <= |({tcm_any, alarm} & irq_en) || |(tcm_alarm & {KD_MGT_LEVELS{tcm_irq_en}}) ||
+        |(tti_alarm & tti_irq_en);
   end
 
   a_alarm_set_wins :
@@ -218,5 +224,7 @@ bind kd_mgt kd_mgt_sva u_kd_mgt_sva (
     .irq_en        (u_regs.irq_en_q),
     .tcm_alarm     (u_regs.tcm_alarm_q),
     .tcm_irq_en    (u_regs.tcm_irq_en_q),
+    .tti_alarm     (u_regs.tti_alarm_q),
+    .tti_irq_en    (u_regs.tti_irq_en_q),
     .irq           (irq)
 );
