@@ -21,6 +21,41 @@
 #define KD_REG_ALARM           0x080u
 #define KD_REG_IRQ_EN          0x084u
 
+/* TCM levels 1 to 6 and trail trace */
+#define KD_REG_TCM_CTRL1       0x200u
+#define KD_REG_TCM_CTRL2       0x204u
+#define KD_REG_TCM_CTRL3       0x208u
+#define KD_REG_TCM_CTRL4       0x20Cu
+#define KD_REG_TCM_CTRL5       0x210u
+#define KD_REG_TCM_CTRL6       0x214u
+#define KD_REG_SM_TTI_CTRL     0x218u
+#define KD_REG_PM_TTI_CTRL     0x21Cu
+#define KD_REG_TTI_ADDR        0x220u
+#define KD_REG_TTI_WDATA       0x224u
+#define KD_REG_TTI_RDATA       0x228u
+#define KD_REG_TTI_STATUS      0x22Cu
+#define KD_REG_TCM_STATUS1     0x230u
+#define KD_REG_TCM_STATUS2     0x234u
+#define KD_REG_TCM_STATUS3     0x238u
+#define KD_REG_TCM_STATUS4     0x23Cu
+#define KD_REG_TCM_STATUS5     0x240u
+#define KD_REG_TCM_STATUS6     0x244u
+#define KD_REG_DM_RESULT1      0x250u
+#define KD_REG_DM_RESULT2      0x254u
+#define KD_REG_DM_RESULT3      0x258u
+#define KD_REG_DM_RESULT4      0x25Cu
+#define KD_REG_DM_RESULT5      0x260u
+#define KD_REG_DM_RESULT6      0x264u
+#define KD_REG_TTI_ALARM       0x270u
+#define KD_REG_TTI_IRQ_EN      0x274u
+#define KD_REG_TCM_IRQ_EN      0x278u
+#define KD_REG_TCM_ALARM1      0x280u
+#define KD_REG_TCM_ALARM2      0x284u
+#define KD_REG_TCM_ALARM3      0x288u
+#define KD_REG_TCM_ALARM4      0x28Cu
+#define KD_REG_TCM_ALARM5      0x290u
+#define KD_REG_TCM_ALARM6      0x294u
+
 /* Snapshot bank */
 #define KD_REG_CNT_FEC_CORR         0x100u
 #define KD_REG_CNT_FEC_UNCORR       0x104u
@@ -57,6 +92,20 @@
 #define KD_REG_RX_FLOOR0_HI         0x1F4u
 #define KD_REG_RX_FLOOR1_LO         0x1F8u
 #define KD_REG_RX_FLOOR1_HI         0x1FCu
+#define KD_REG_CNT_TCM1_BIP         0x300u
+#define KD_REG_CNT_TCM1_BEI         0x304u
+#define KD_REG_CNT_TCM2_BIP         0x308u
+#define KD_REG_CNT_TCM2_BEI         0x30Cu
+#define KD_REG_CNT_TCM3_BIP         0x310u
+#define KD_REG_CNT_TCM3_BEI         0x314u
+#define KD_REG_CNT_TCM4_BIP         0x318u
+#define KD_REG_CNT_TCM4_BEI         0x31Cu
+#define KD_REG_CNT_TCM5_BIP         0x320u
+#define KD_REG_CNT_TCM5_BEI         0x324u
+#define KD_REG_CNT_TCM6_BIP         0x328u
+#define KD_REG_CNT_TCM6_BEI         0x32Cu
+#define KD_REG_CNT_TTI_ECC_CORR     0x330u
+#define KD_REG_CNT_TTI_ECC_UNCORR   0x334u
 
 /* Fixed values */
 #define KD_ID_VALUE            0x4B444F54u
@@ -92,8 +141,15 @@
 #define KD_CMD_SNAPSHOT_CLEAR  (1u << 1)
 #define KD_CMD_KEY_LOAD        (1u << 2)
 #define KD_CMD_ZEROIZE         (1u << 3)
+#define KD_CMD_TTI_WRITE       (1u << 4)
+#define KD_CMD_TTI_READ        (1u << 5)
+#define KD_CMD_TTI_VALIDATE    (1u << 6)
+#define KD_CMD_TTI_INVALIDATE  (1u << 7)
 #define KD_CMD_KEY_DIR_RX      (1u << 8)
 #define KD_CMD_KEY_SLOT(s)     ((unsigned)(s) << 9)
+#define KD_CMD_DM_START        (1u << 10)
+#define KD_CMD_DM_LEVEL_MASK   0x00007000u
+#define KD_CMD_DM_LEVEL_SHIFT  12
 
 /* INJECT */
 #define KD_INJ_SM_BIP          (1u << 0)
@@ -107,6 +163,11 @@
 #define KD_INJ_STX_ECC_DOUBLE  (1u << 8)
 #define KD_INJ_SRX_ECC_SINGLE  (1u << 9)
 #define KD_INJ_SRX_ECC_DOUBLE  (1u << 10)
+#define KD_INJ_TTI_ECC_SINGLE  (1u << 11)
+#define KD_INJ_TTI_ECC_DOUBLE  (1u << 12)
+#define KD_INJ_TCM_BIP_MASK    0x0007E000u
+#define KD_INJ_TCM_BIP_SHIFT   13
+#define KD_INJ_TCM_BIP(k)      (1u << (12u + (k)))
 
 /* STATUS */
 #define KD_ST_LANE_ALIGN       (1u << 0)
@@ -168,6 +229,67 @@
 #define KD_AL_STX_ECC_DOUBLE   (1u << 25)
 #define KD_AL_SRX_ECC_SINGLE   (1u << 26)
 #define KD_AL_SRX_ECC_DOUBLE   (1u << 27)
-#define KD_AL_ALL              0x0FFFFFFFu
+#define KD_AL_TCM              (1u << 28)
+#define KD_AL_ALL              0x1FFFFFFFu
+
+/* TCM_CTRLk, and TIM_ACT and TIM_MODE of SM_TTI_CTRL and PM_TTI_CTRL */
+#define KD_TCM_TX_MODE         (1u << 0)
+#define KD_TCM_RX_MODE_MASK    0x00000006u
+#define KD_TCM_RX_MODE_SHIFT   1
+#define KD_TCM_DM_MODE_MASK    0x00000030u
+#define KD_TCM_DM_MODE_SHIFT   4
+#define KD_TCM_AIS_EN          (1u << 8)
+#define KD_TCM_BDI_EN          (1u << 9)
+#define KD_TCM_TIM_ACT         (1u << 10)
+#define KD_TCM_TIM_MODE_MASK   0x00003000u
+#define KD_TCM_TIM_MODE_SHIFT  12
+
+/* TTI_ADDR, TTI_RDATA */
+#define KD_TTI_ADDR_BYTE_MASK  0x0000003Fu
+#define KD_TTI_ADDR_BYTE_SHIFT 0
+#define KD_TTI_ADDR_LAYER_MASK 0x00000700u
+#define KD_TTI_ADDR_LAYER_SHIFT 8
+#define KD_TTI_ADDR_TABLE_MASK 0x00003000u
+#define KD_TTI_ADDR_TABLE_SHIFT 12
+#define KD_TTI_RDATA_DATA_MASK 0x000000FFu
+#define KD_TTI_RDATA_DATA_SHIFT 0
+#define KD_TTI_RDATA_VALID     (1u << 8)
+#define KD_TTI_RDATA_UNCORR    (1u << 9)
+
+/* TTI_STATUS */
+#define KD_TTI_ST_TX_VALID_MASK  0x000000FFu
+#define KD_TTI_ST_TX_VALID_SHIFT 0
+#define KD_TTI_ST_EXP_VALID_MASK 0x0000FF00u
+#define KD_TTI_ST_EXP_VALID_SHIFT 8
+#define KD_TTI_ST_RX_VALID_MASK  0x00FF0000u
+#define KD_TTI_ST_RX_VALID_SHIFT 16
+#define KD_TTI_ST_TIM_MASK     0xFF000000u
+#define KD_TTI_ST_TIM_SHIFT    24
+
+/* TCM_STATUSk */
+#define KD_TCM_ST_LTC          (1u << 0)
+#define KD_TCM_ST_AIS          (1u << 1)
+#define KD_TCM_ST_LCK          (1u << 2)
+#define KD_TCM_ST_OCI          (1u << 3)
+#define KD_TCM_ST_IAE          (1u << 4)
+#define KD_TCM_ST_BIAE         (1u << 5)
+#define KD_TCM_ST_BDI          (1u << 6)
+#define KD_TCM_ST_TIM          (1u << 7)
+#define KD_TCM_ST_TSF          (1u << 8)
+#define KD_TCM_ST_DM_RUNNING   (1u << 9)
+#define KD_TCM_ST_DM_DONE      (1u << 10)
+#define KD_TCM_ST_DM_FAILED    (1u << 11)
+
+/* TCM_ALARMk and TCM_IRQ_EN: TCM_STATUSk bits 8:0, then the measurement events */
+#define KD_TAL_DEFECTS_MASK    0x000001FFu
+#define KD_TAL_DM_DONE         (1u << 10)
+#define KD_TAL_DM_FAILED       (1u << 11)
+#define KD_TAL_ALL             0x00000DFFu
+
+/* TTI_ALARM and TTI_IRQ_EN */
+#define KD_TTIAL_TIM_MASK      0x000000FFu
+#define KD_TTIAL_TIM_SHIFT     0
+#define KD_TTIAL_ECC_SINGLE    (1u << 8)
+#define KD_TTIAL_ECC_DOUBLE    (1u << 9)
 
 #endif

@@ -21,6 +21,7 @@ def read_tables(path):
         if i + 1 < len(lines) and re.fullmatch(r"[~=-]{3,}", lines[i + 1]) and line.strip():
             section = line.strip()
         if line.strip().startswith(".. list-table::"):
+            caption = names(line)
             rows = []
             i += 1
             while i < len(lines) and (not lines[i].strip() or lines[i].startswith("   ")):
@@ -32,7 +33,7 @@ def read_tables(path):
                 elif text.startswith("       ") and rows:
                     rows[-1][-1] += " " + text.strip()
                 i += 1
-            tables.append((section, rows[1:]))
+            tables.append((caption[0] if caption else section, rows[1:]))
             continue
         i += 1
     return tables
@@ -198,6 +199,24 @@ def main():
         alarms = table("ALARM and the interrupt")
         fields(alarms, "KD_AL_", "ALARM")
         expect("KD_AL_ALL", sum(1 << int(row[0]) for row in alarms), "ALARM, every bit")
+
+        # TCM and trail trace registers, whose tables carry the register name as their title
+        fields(table("TCM_CTRLk"), "KD_TCM_", "TCM_CTRLk")
+        fields(table("TTI_ADDR"), "KD_TTI_ADDR_", "TTI_ADDR")
+        fields(table("TTI_RDATA"), "KD_TTI_RDATA_", "TTI_RDATA")
+        fields(table("TTI_STATUS"), "KD_TTI_ST_", "TTI_STATUS")
+        fields(table("TCM_STATUSk"), "KD_TCM_ST_", "TCM_STATUSk")
+        fields(table("TTI_ALARM"), "KD_TTIAL_", "TTI_ALARM")
+        level_alarms = table("TCM_ALARMk")
+        defects = [row for row in level_alarms if names(row[1]) == ["LTC", "TSF"]]
+        if len(defects) != 1:
+            raise Mismatch(f"{doc_path}: cannot read the defect row of TCM_ALARMk")
+        high, low = [int(b) for b in defects[0][0].split(":")]
+        expect("KD_TAL_DEFECTS_MASK", ((1 << (high - low + 1)) - 1) << low, "TCM_ALARMk defects")
+        events = [row for row in level_alarms if row is not defects[0]]
+        fields(events, "KD_TAL_", "TCM_ALARMk")
+        expect("KD_TAL_ALL", ((1 << (high + 1)) - 1) | sum(1 << int(row[0]) for row in events),
+               "TCM_ALARMk, every bit")
     except Mismatch as error:
         print(f"KD-FAIL register header: {error}")
         return 1
