@@ -6,5 +6,7 @@
 -F fec/fec.f
 -F sec/sec.f
 -F ohp/ohp.f
+-F tcm/tcm.f
+-F tti/tti.f
 -F mgt/mgt.f
 top/kd_otne.v

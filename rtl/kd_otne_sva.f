@@ -6,5 +6,6 @@
 -F sec/sec_sva.f
 -F ohp/ohp_sva.f
 -F tcm/tcm_sva.f
+-F tti/tti_sva.f
 -F mgt/mgt_sva.f
 top/kd_otne_sva.sv

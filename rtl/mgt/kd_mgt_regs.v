@@ -275,6 +275,9 @@ module kd_mgt_regs (
   wire cmd_accept = wr_ok && sel_cmd;
   wire inj_accept = wr_ok && sel_inject;
 
+  // summary of the tandem connection and trail trace alarms, ALARM bit 28
+  wire tcm_any = |tcm_alarm_q || |tti_alarm_q;
+
   // per-level registers
   reg [KD_TCM_CTRL_W-1:0] ctrl_rd;
   reg [KD_TCM_ST_W-1:0] status_rd;
@@ -543,7 +546,6 @@ module kd_mgt_regs (
   };
   wire [KD_TTIAL_W-1:0] tti_alarm_clear = (wr_ok && sel_tti_alarm) ? pwdata[KD_TTIAL_W-1:0] :
       {KD_TTIAL_W{1'b0}};
-  wire tcm_any = |tcm_alarm_q || |tti_alarm_q;
 
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin

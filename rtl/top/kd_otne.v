@@ -36,6 +36,7 @@ module kd_otne (
   `include "kd_word.vh"
   `include "kd_frm.vh"
   `include "kd_sec.vh"
+  `include "kd_tcm.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // datapath clock and reset
@@ -71,6 +72,9 @@ module kd_otne (
 
   localparam PRBS_ERR_W = KD_LANES * KD_PRBS_ERR_W;
   localparam KS_W = KD_AES_LANES * KD_BLK_W;
+  localparam TIM_MODE_W = KD_TTI_RX_LAYERS * 2;
+  localparam DM_RESULT_W = KD_TCM_LEVELS * KD_TCM_DM_W;
+  localparam TCM_EV_W = KD_TCM_LEVELS * KD_TCM_BEI_W;
 
   // resets
   wire dp_rst_n;
@@ -89,176 +93,248 @@ module kd_otne (
   );
 
   // configuration, commands and key loads from kd_mgt, all in clk
-  wire                    cfg_secure;
-  wire                    cfg_ais_on_fail;
-  wire                    cfg_fec_corr_en;
-  wire                    cfg_prbs_gen_en;
-  wire                    cfg_prbs_chk_en;
-  wire                    cfg_lpbk_ne;
-  wire                    cfg_lpbk_fe;
-  wire                    cfg_tx_slot;
-  wire [    KD_AID_W-1:0] cfg_tx_aid;
-  wire [    KD_AID_W-1:0] cfg_rx_aid;
-  wire [KD_PERSIST_W-1:0] cfg_lof_set;
-  wire [KD_PERSIST_W-1:0] cfg_lof_clr;
-  wire [KD_PERSIST_W-1:0] cfg_lom_set;
-  wire [KD_PERSIST_W-1:0] cfg_lom_clr;
-  wire [             3:0] cfg_mismatch_limit;
-  wire                    dp_hold;
-  wire                    key_ld_tx;
-  wire                    key_ld_rx;
-  wire                    key_ld_slot;
-  wire [    KD_KEY_W-1:0] key_ld_key;
-  wire [    KD_CTR_W-1:0] key_ld_ctr;
-  wire                    zeroize;
-  wire                    inj_sm_bip;
-  wire                    inj_fec_sym;
-  wire                    inj_tag;
-  wire                    inj_lrx_ecc_single;
-  wire                    inj_lrx_ecc_double;
-  wire                    inj_fdec_ecc_single;
-  wire                    inj_fdec_ecc_double;
-  wire                    inj_stx_ecc_single;
-  wire                    inj_stx_ecc_double;
-  wire                    inj_srx_ecc_single;
-  wire                    inj_srx_ecc_double;
+  wire                          cfg_secure;
+  wire                          cfg_ais_on_fail;
+  wire                          cfg_fec_corr_en;
+  wire                          cfg_prbs_gen_en;
+  wire                          cfg_prbs_chk_en;
+  wire                          cfg_lpbk_ne;
+  wire                          cfg_lpbk_fe;
+  wire                          cfg_tx_slot;
+  wire [          KD_AID_W-1:0] cfg_tx_aid;
+  wire [          KD_AID_W-1:0] cfg_rx_aid;
+  wire [      KD_PERSIST_W-1:0] cfg_lof_set;
+  wire [      KD_PERSIST_W-1:0] cfg_lof_clr;
+  wire [      KD_PERSIST_W-1:0] cfg_lom_set;
+  wire [      KD_PERSIST_W-1:0] cfg_lom_clr;
+  wire [                   3:0] cfg_mismatch_limit;
+  wire                          dp_hold;
+  wire                          key_ld_tx;
+  wire                          key_ld_rx;
+  wire                          key_ld_slot;
+  wire [          KD_KEY_W-1:0] key_ld_key;
+  wire [          KD_CTR_W-1:0] key_ld_ctr;
+  wire                          zeroize;
+  wire                          inj_sm_bip;
+  wire                          inj_fec_sym;
+  wire                          inj_tag;
+  wire                          inj_lrx_ecc_single;
+  wire                          inj_lrx_ecc_double;
+  wire                          inj_fdec_ecc_single;
+  wire                          inj_fdec_ecc_double;
+  wire                          inj_stx_ecc_single;
+  wire                          inj_stx_ecc_double;
+  wire                          inj_srx_ecc_single;
+  wire                          inj_srx_ecc_double;
+  wire                          inj_tti_ecc_single;
+  wire                          inj_tti_ecc_double;
+  wire [     KD_TCM_LEVELS-1:0] inj_tcm_bip;
+
+  // tandem connection and trail trace configuration and commands
+  wire [     KD_TCM_LEVELS-1:0] cfg_tcm_tx_mode;
+  wire [   2*KD_TCM_LEVELS-1:0] cfg_tcm_rx_mode;
+  wire [   2*KD_TCM_LEVELS-1:0] cfg_tcm_dm_mode;
+  wire [     KD_TCM_LEVELS-1:0] cfg_tcm_ais_en;
+  wire [     KD_TCM_LEVELS-1:0] cfg_tcm_bdi_en;
+  wire [     KD_TCM_LEVELS-1:0] cfg_tcm_tim_act;
+  wire                          cfg_sm_tim_act;
+  wire                          cfg_pm_tim_act;
+  wire [        TIM_MODE_W-1:0] cfg_tim_mode;
+  wire                          dm_start;
+  wire [    KD_TCM_LEVEL_W-1:0] dm_level;
+  wire                          win_wr;
+  wire                          win_rd;
+  wire                          win_validate;
+  wire                          win_invalidate;
+  wire [                   1:0] win_table;
+  wire [                   2:0] win_layer;
+  wire [                   5:0] win_byte;
+  wire [                   7:0] win_wdata;
+  wire                          win_done;
+  wire [                   7:0] win_rdata;
+  wire                          win_rvalid;
+  wire                          win_runcorr;
 
   // transmit chain
-  wire                    frm_txg_valid;
-  wire [   KD_WORD_W-1:0] frm_txg_data;
-  wire [     KD_SB_W-1:0] frm_txg_sb;
-  wire                    sec_tx_valid;
-  wire [   KD_WORD_W-1:0] sec_tx_data;
-  wire [     KD_SB_W-1:0] sec_tx_sb;
-  wire                    ohp_smt_valid;
-  wire [   KD_WORD_W-1:0] ohp_smt_data;
-  wire [     KD_SB_W-1:0] ohp_smt_sb;
-  wire                    fenc_valid;
-  wire [   KD_WORD_W-1:0] fenc_data;
-  wire [     KD_SB_W-1:0] fenc_sb;
-  wire                    frm_scr_valid;
-  wire [   KD_WORD_W-1:0] frm_scr_data;
-  wire [     KD_SB_W-1:0] frm_scr_sb;
+  wire                          frm_txg_valid;
+  wire [         KD_WORD_W-1:0] frm_txg_data;
+  wire [           KD_SB_W-1:0] frm_txg_sb;
+  wire                          sec_tx_valid;
+  wire [         KD_WORD_W-1:0] sec_tx_data;
+  wire [           KD_SB_W-1:0] sec_tx_sb;
+  wire                          ohp_smt_valid;
+  wire [         KD_WORD_W-1:0] ohp_smt_data;
+  wire [           KD_SB_W-1:0] ohp_smt_sb;
+  wire                          tcm_tx_valid;
+  wire [         KD_WORD_W-1:0] tcm_tx_data;
+  wire [           KD_SB_W-1:0] tcm_tx_sb;
+  wire                          fenc_valid;
+  wire [         KD_WORD_W-1:0] fenc_data;
+  wire [           KD_SB_W-1:0] fenc_sb;
+  wire                          frm_scr_valid;
+  wire [         KD_WORD_W-1:0] frm_scr_data;
+  wire [           KD_SB_W-1:0] frm_scr_sb;
 
   // receive chain
-  wire                    ltx_rx_valid;
-  wire [   KD_WORD_W-1:0] ltx_rx_data;
-  wire                    lrx_valid;
-  wire [   KD_WORD_W-1:0] lrx_data;
-  wire [     KD_SB_W-1:0] lrx_sb;
-  wire                    frm_rx_valid;
-  wire [   KD_WORD_W-1:0] frm_rx_data;
-  wire [     KD_SB_W-1:0] frm_rx_sb;
-  wire                    fdec_valid;
-  wire [   KD_WORD_W-1:0] fdec_data;
-  wire [     KD_SB_W-1:0] fdec_sb;
-  wire                    ohp_smr_valid;
-  wire [   KD_WORD_W-1:0] ohp_smr_data;
-  wire [     KD_SB_W-1:0] ohp_smr_sb;
-  wire                    sec_rx_valid;
-  wire [   KD_WORD_W-1:0] sec_rx_data;
-  wire [     KD_SB_W-1:0] sec_rx_sb;
-  wire                    sec_rx_ais_req;
+  wire                          ltx_rx_valid;
+  wire [         KD_WORD_W-1:0] ltx_rx_data;
+  wire                          lrx_valid;
+  wire [         KD_WORD_W-1:0] lrx_data;
+  wire [           KD_SB_W-1:0] lrx_sb;
+  wire                          frm_rx_valid;
+  wire [         KD_WORD_W-1:0] frm_rx_data;
+  wire [           KD_SB_W-1:0] frm_rx_sb;
+  wire                          fdec_valid;
+  wire [         KD_WORD_W-1:0] fdec_data;
+  wire [           KD_SB_W-1:0] fdec_sb;
+  wire                          ohp_smr_valid;
+  wire [         KD_WORD_W-1:0] ohp_smr_data;
+  wire [           KD_SB_W-1:0] ohp_smr_sb;
+  wire                          tcm_rx_valid;
+  wire [         KD_WORD_W-1:0] tcm_rx_data;
+  wire [           KD_SB_W-1:0] tcm_rx_sb;
+  wire                          sec_rx_valid;
+  wire [         KD_WORD_W-1:0] sec_rx_data;
+  wire [           KD_SB_W-1:0] sec_rx_sb;
+  wire                          sec_rx_ais_req;
 
   // transmit security engines
-  wire [KD_AES_LANES-1:0] aes_tx_blk_valid;
-  wire [        KS_W-1:0] aes_tx_blk_ctr;
-  wire [KD_AES_LANES-1:0] aes_tx_blk_slot;
-  wire [KD_AES_LANES-1:0] aes_tx_ks_valid;
-  wire [        KS_W-1:0] aes_tx_ks;
-  wire [    KD_SLOTS-1:0] aes_tx_slot_ready;
-  wire                    aes_tx_busy;
-  wire                    aes_tx_hkey_valid;
-  wire                    aes_tx_hkey_slot;
-  wire [    KD_BLK_W-1:0] aes_tx_hkey;
-  wire [    KD_SLOTS-1:0] ghs_tx_slot_ready;
-  wire                    ghs_tx_in_valid;
-  wire [   KD_WIDX_W-1:0] ghs_tx_in_widx;
-  wire [   KD_WORD_W-1:0] ghs_tx_in_data;
-  wire                    ghs_tx_in_start;
-  wire                    ghs_tx_in_end;
-  wire                    ghs_tx_in_abort;
-  wire                    ghs_tx_in_slot;
-  wire                    ghs_tx_aad_valid;
-  wire [    KD_BLK_W-1:0] ghs_tx_aad_data;
-  wire                    ghs_tx_hash_valid;
-  wire [    KD_BLK_W-1:0] ghs_tx_hash;
+  wire [      KD_AES_LANES-1:0] aes_tx_blk_valid;
+  wire [              KS_W-1:0] aes_tx_blk_ctr;
+  wire [      KD_AES_LANES-1:0] aes_tx_blk_slot;
+  wire [      KD_AES_LANES-1:0] aes_tx_ks_valid;
+  wire [              KS_W-1:0] aes_tx_ks;
+  wire [          KD_SLOTS-1:0] aes_tx_slot_ready;
+  wire                          aes_tx_busy;
+  wire                          aes_tx_hkey_valid;
+  wire                          aes_tx_hkey_slot;
+  wire [          KD_BLK_W-1:0] aes_tx_hkey;
+  wire [          KD_SLOTS-1:0] ghs_tx_slot_ready;
+  wire                          ghs_tx_in_valid;
+  wire [         KD_WIDX_W-1:0] ghs_tx_in_widx;
+  wire [         KD_WORD_W-1:0] ghs_tx_in_data;
+  wire                          ghs_tx_in_start;
+  wire                          ghs_tx_in_end;
+  wire                          ghs_tx_in_abort;
+  wire                          ghs_tx_in_slot;
+  wire                          ghs_tx_aad_valid;
+  wire [          KD_BLK_W-1:0] ghs_tx_aad_data;
+  wire                          ghs_tx_hash_valid;
+  wire [          KD_BLK_W-1:0] ghs_tx_hash;
 
   // receive security engines
-  wire [KD_AES_LANES-1:0] aes_rx_blk_valid;
-  wire [        KS_W-1:0] aes_rx_blk_ctr;
-  wire [KD_AES_LANES-1:0] aes_rx_blk_slot;
-  wire [KD_AES_LANES-1:0] aes_rx_ks_valid;
-  wire [        KS_W-1:0] aes_rx_ks;
-  wire [    KD_SLOTS-1:0] aes_rx_slot_ready;
-  wire                    aes_rx_busy;
-  wire                    aes_rx_hkey_valid;
-  wire                    aes_rx_hkey_slot;
-  wire [    KD_BLK_W-1:0] aes_rx_hkey;
-  wire [    KD_SLOTS-1:0] ghs_rx_slot_ready;
-  wire                    ghs_rx_in_valid;
-  wire [   KD_WIDX_W-1:0] ghs_rx_in_widx;
-  wire [   KD_WORD_W-1:0] ghs_rx_in_data;
-  wire                    ghs_rx_in_start;
-  wire                    ghs_rx_in_end;
-  wire                    ghs_rx_in_abort;
-  wire                    ghs_rx_in_slot;
-  wire                    ghs_rx_aad_valid;
-  wire [    KD_BLK_W-1:0] ghs_rx_aad_data;
-  wire                    ghs_rx_hash_valid;
-  wire [    KD_BLK_W-1:0] ghs_rx_hash;
+  wire [      KD_AES_LANES-1:0] aes_rx_blk_valid;
+  wire [              KS_W-1:0] aes_rx_blk_ctr;
+  wire [      KD_AES_LANES-1:0] aes_rx_blk_slot;
+  wire [      KD_AES_LANES-1:0] aes_rx_ks_valid;
+  wire [              KS_W-1:0] aes_rx_ks;
+  wire [          KD_SLOTS-1:0] aes_rx_slot_ready;
+  wire                          aes_rx_busy;
+  wire                          aes_rx_hkey_valid;
+  wire                          aes_rx_hkey_slot;
+  wire [          KD_BLK_W-1:0] aes_rx_hkey;
+  wire [          KD_SLOTS-1:0] ghs_rx_slot_ready;
+  wire                          ghs_rx_in_valid;
+  wire [         KD_WIDX_W-1:0] ghs_rx_in_widx;
+  wire [         KD_WORD_W-1:0] ghs_rx_in_data;
+  wire                          ghs_rx_in_start;
+  wire                          ghs_rx_in_end;
+  wire                          ghs_rx_in_abort;
+  wire                          ghs_rx_in_slot;
+  wire                          ghs_rx_aad_valid;
+  wire [          KD_BLK_W-1:0] ghs_rx_aad_data;
+  wire                          ghs_rx_hash_valid;
+  wire [          KD_BLK_W-1:0] ghs_rx_hash;
+
+  // tandem connections: calculators, trail trace bytes and the squelch request
+  wire [                   7:0] ohp_smt_bip;
+  wire [                   7:0] ohp_smr_bip;
+  wire                          ohp_smr_bip_ok;
+  wire                          tcm_ais_req;
+  wire                          tti_tx_valid;
+  wire [                   7:0] tti_tx_mfas;
+  wire [KD_TTI_TX_LAYERS*8-1:0] tti_tx_bytes;
+  wire                          tcm_rx_tti_valid;
+  wire [                   7:0] tcm_rx_tti_mfas;
+  wire [KD_TTI_RX_LAYERS*8-1:0] tcm_rx_tti_bytes;
 
   // status levels
-  wire [    KD_LANES-1:0] st_lane_lock;
-  wire                    st_lane_align;
-  wire                    st_oof;
-  wire                    st_lof;
-  wire                    st_oom;
-  wire                    st_lom;
-  wire                    st_ais;
-  wire                    st_lck;
-  wire                    st_oci;
-  wire                    st_sm_bdi;
-  wire                    st_pm_bdi;
-  wire                    st_tx_slot_active;
-  wire [    KD_SLOTS-1:0] st_tx_slot_in_use;
-  wire                    st_rx_slot_active;
-  wire [             1:0] st_rx_state;
-  wire [    KD_SLOTS-1:0] st_tx_slot_ready;
-  wire [    KD_SLOTS-1:0] st_rx_slot_ready;
-  wire [    KD_CTR_W-1:0] val_tx_ctr0;
-  wire [    KD_CTR_W-1:0] val_tx_ctr1;
-  wire [    KD_CTR_W-1:0] val_rx_floor0;
-  wire [    KD_CTR_W-1:0] val_rx_floor1;
+  wire [          KD_LANES-1:0] st_lane_lock;
+  wire                          st_lane_align;
+  wire                          st_oof;
+  wire                          st_lof;
+  wire                          st_oom;
+  wire                          st_lom;
+  wire                          st_ais;
+  wire                          st_lck;
+  wire                          st_oci;
+  wire                          st_sm_bdi;
+  wire                          st_pm_bdi;
+  wire                          st_tx_slot_active;
+  wire [          KD_SLOTS-1:0] st_tx_slot_in_use;
+  wire                          st_rx_slot_active;
+  wire [                   1:0] st_rx_state;
+  wire [          KD_SLOTS-1:0] st_tx_slot_ready;
+  wire [          KD_SLOTS-1:0] st_rx_slot_ready;
+  wire [          KD_CTR_W-1:0] val_tx_ctr0;
+  wire [          KD_CTR_W-1:0] val_tx_ctr1;
+  wire [          KD_CTR_W-1:0] val_rx_floor0;
+  wire [          KD_CTR_W-1:0] val_rx_floor1;
+  wire [     KD_TCM_LEVELS-1:0] st_tcm_ltc;
+  wire [     KD_TCM_LEVELS-1:0] st_tcm_ais;
+  wire [     KD_TCM_LEVELS-1:0] st_tcm_lck;
+  wire [     KD_TCM_LEVELS-1:0] st_tcm_oci;
+  wire [     KD_TCM_LEVELS-1:0] st_tcm_iae;
+  wire [     KD_TCM_LEVELS-1:0] st_tcm_biae;
+  wire [     KD_TCM_LEVELS-1:0] st_tcm_bdi;
+  wire [     KD_TCM_LEVELS-1:0] st_tcm_tsf;
+  wire [     KD_TCM_LEVELS-1:0] st_dm_running;
+  wire [     KD_TCM_LEVELS-1:0] st_dm_done;
+  wire [     KD_TCM_LEVELS-1:0] st_dm_failed;
+  wire [       DM_RESULT_W-1:0] val_dm_result;
+  wire [  KD_TTI_RX_LAYERS-1:0] st_tti_tim;
+  wire [  KD_TTI_TX_LAYERS-1:0] st_tti_tx_valid;
+  wire [  KD_TTI_RX_LAYERS-1:0] st_tti_exp_valid;
+  wire [  KD_TTI_RX_LAYERS-1:0] st_tti_rx_valid;
 
   // events and counter increments
-  wire [             7:0] ev_fec_corr;
-  wire [             3:0] ev_fec_uncorr;
-  wire [             3:0] ev_sm_bip;
-  wire [             3:0] ev_sm_bei;
-  wire [             3:0] ev_pm_bip;
-  wire [             3:0] ev_pm_bei;
-  wire                    ev_verd_pass;
-  wire                    ev_verd_mismatch;
-  wire                    ev_verd_replay;
-  wire                    ev_verd_nokey;
-  wire                    ev_verd_lost;
-  wire                    ev_tx_smf;
-  wire                    ev_tx_break;
-  wire                    ev_sof_err;
-  wire                    ev_mfas_err;
-  wire                    ev_fas_err;
-  wire                    ev_skew_err;
-  wire                    ev_lane_slip;
-  wire                    ev_lrx_ecc_corr;
-  wire                    ev_lrx_ecc_uncorr;
-  wire                    ev_fdec_ecc_corr;
-  wire                    ev_fdec_ecc_uncorr;
-  wire                    ev_stx_ecc_corr;
-  wire                    ev_stx_ecc_uncorr;
-  wire                    ev_srx_ecc_corr;
-  wire                    ev_srx_ecc_uncorr;
-  wire [  PRBS_ERR_W-1:0] ev_prbs_err;
+  wire [                   7:0] ev_fec_corr;
+  wire [                   3:0] ev_fec_uncorr;
+  wire [                   3:0] ev_sm_bip;
+  wire [                   3:0] ev_sm_bei;
+  wire [                   3:0] ev_pm_bip;
+  wire [                   3:0] ev_pm_bei;
+  wire                          ev_verd_pass;
+  wire                          ev_verd_mismatch;
+  wire                          ev_verd_replay;
+  wire                          ev_verd_nokey;
+  wire                          ev_verd_lost;
+  wire                          ev_tx_smf;
+  wire                          ev_tx_break;
+  wire                          ev_sof_err;
+  wire                          ev_mfas_err;
+  wire                          ev_fas_err;
+  wire                          ev_skew_err;
+  wire                          ev_lane_slip;
+  wire                          ev_lrx_ecc_corr;
+  wire                          ev_lrx_ecc_uncorr;
+  wire                          ev_fdec_ecc_corr;
+  wire                          ev_fdec_ecc_uncorr;
+  wire                          ev_stx_ecc_corr;
+  wire                          ev_stx_ecc_uncorr;
+  wire                          ev_srx_ecc_corr;
+  wire                          ev_srx_ecc_uncorr;
+  wire [        PRBS_ERR_W-1:0] ev_prbs_err;
+  wire [          TCM_EV_W-1:0] ev_tcm_bip;
+  wire [          TCM_EV_W-1:0] ev_tcm_bei;
+  wire [     KD_TCM_LEVELS-1:0] ev_dm_done;
+  wire [     KD_TCM_LEVELS-1:0] ev_dm_failed;
+  wire                          ev_tti_ecc_corr;
+  wire                          ev_tti_ecc_uncorr;
+
+  // SM and PM trace mismatch with its consequent action enabled
+  wire                          sm_tim_act = st_tti_tim[KD_TTI_LAYER_SM] && cfg_sm_tim_act;
+  wire                          pm_tim_act = st_tti_tim[KD_TTI_LAYER_PM] && cfg_pm_tim_act;
 
   assign st_tx_slot_ready = aes_tx_slot_ready & ghs_tx_slot_ready;
   assign st_rx_slot_ready = aes_rx_slot_ready & ghs_rx_slot_ready;
@@ -295,6 +371,15 @@ module kd_otne (
       .cfg_lom_set        (cfg_lom_set),
       .cfg_lom_clr        (cfg_lom_clr),
       .cfg_mismatch_limit (cfg_mismatch_limit),
+      .cfg_tcm_tx_mode    (cfg_tcm_tx_mode),
+      .cfg_tcm_rx_mode    (cfg_tcm_rx_mode),
+      .cfg_tcm_dm_mode    (cfg_tcm_dm_mode),
+      .cfg_tcm_ais_en     (cfg_tcm_ais_en),
+      .cfg_tcm_bdi_en     (cfg_tcm_bdi_en),
+      .cfg_tcm_tim_act    (cfg_tcm_tim_act),
+      .cfg_sm_tim_act     (cfg_sm_tim_act),
+      .cfg_pm_tim_act     (cfg_pm_tim_act),
+      .cfg_tim_mode       (cfg_tim_mode),
       .dp_hold            (dp_hold),
       .key_ld_tx          (key_ld_tx),
       .key_ld_rx          (key_ld_rx),
@@ -313,6 +398,23 @@ module kd_otne (
       .inj_stx_ecc_double (inj_stx_ecc_double),
       .inj_srx_ecc_single (inj_srx_ecc_single),
       .inj_srx_ecc_double (inj_srx_ecc_double),
+      .inj_tti_ecc_single (inj_tti_ecc_single),
+      .inj_tti_ecc_double (inj_tti_ecc_double),
+      .inj_tcm_bip        (inj_tcm_bip),
+      .dm_start           (dm_start),
+      .dm_level           (dm_level),
+      .win_wr             (win_wr),
+      .win_rd             (win_rd),
+      .win_validate       (win_validate),
+      .win_invalidate     (win_invalidate),
+      .win_table          (win_table),
+      .win_layer          (win_layer),
+      .win_byte           (win_byte),
+      .win_wdata          (win_wdata),
+      .win_done           (win_done),
+      .win_rdata          (win_rdata),
+      .win_rvalid         (win_rvalid),
+      .win_runcorr        (win_runcorr),
       .st_lane_lock       (st_lane_lock),
       .st_lane_align      (st_lane_align),
       .st_oof             (st_oof),
@@ -336,6 +438,22 @@ module kd_otne (
       .val_tx_ctr1        (val_tx_ctr1),
       .val_rx_floor0      (val_rx_floor0),
       .val_rx_floor1      (val_rx_floor1),
+      .st_tcm_ltc         (st_tcm_ltc),
+      .st_tcm_ais         (st_tcm_ais),
+      .st_tcm_lck         (st_tcm_lck),
+      .st_tcm_oci         (st_tcm_oci),
+      .st_tcm_iae         (st_tcm_iae),
+      .st_tcm_biae        (st_tcm_biae),
+      .st_tcm_bdi         (st_tcm_bdi),
+      .st_tcm_tsf         (st_tcm_tsf),
+      .st_dm_running      (st_dm_running),
+      .st_dm_done         (st_dm_done),
+      .st_dm_failed       (st_dm_failed),
+      .val_dm_result      (val_dm_result),
+      .st_tti_tim         (st_tti_tim),
+      .st_tti_tx_valid    (st_tti_tx_valid),
+      .st_tti_exp_valid   (st_tti_exp_valid),
+      .st_tti_rx_valid    (st_tti_rx_valid),
       .ev_fec_corr        (ev_fec_corr),
       .ev_fec_uncorr      (ev_fec_uncorr),
       .ev_sm_bip          (ev_sm_bip),
@@ -362,7 +480,13 @@ module kd_otne (
       .ev_stx_ecc_uncorr  (ev_stx_ecc_uncorr),
       .ev_srx_ecc_corr    (ev_srx_ecc_corr),
       .ev_srx_ecc_uncorr  (ev_srx_ecc_uncorr),
-      .ev_prbs_err        (ev_prbs_err)
+      .ev_prbs_err        (ev_prbs_err),
+      .ev_tcm_bip         (ev_tcm_bip),
+      .ev_tcm_bei         (ev_tcm_bei),
+      .ev_dm_done         (ev_dm_done),
+      .ev_dm_failed       (ev_dm_failed),
+      .ev_tti_ecc_corr    (ev_tti_ecc_corr),
+      .ev_tti_ecc_uncorr  (ev_tti_ecc_uncorr)
   );
 
   // Both inputs are ignored until the first configuration after a datapath reset has landed, so no
@@ -503,16 +627,22 @@ module kd_otne (
       .smt_out_valid(ohp_smt_valid),
       .smt_out_data (ohp_smt_data),
       .smt_out_sb   (ohp_smt_sb),
+      .smt_bip      (ohp_smt_bip),
       .smr_in_valid (fdec_valid),
       .smr_in_data  (fdec_data),
       .smr_in_sb    (fdec_sb),
       .smr_out_valid(ohp_smr_valid),
       .smr_out_data (ohp_smr_data),
       .smr_out_sb   (ohp_smr_sb),
+      .smr_bip      (ohp_smr_bip),
+      .smr_bip_ok   (ohp_smr_bip_ok),
       .pmr_in_valid (sec_rx_valid),
       .pmr_in_data  (sec_rx_data),
       .pmr_in_sb    (sec_rx_sb),
       .pmr_ais_req  (sec_rx_ais_req),
+      .tcm_ais_req  (tcm_ais_req),
+      .sm_tim_act   (sm_tim_act),
+      .pm_tim_act   (pm_tim_act),
       .cli_valid    (client_rx_valid),
       .cli_sof      (client_rx_sof),
       .cli_data     (client_rx_data),
@@ -530,14 +660,106 @@ module kd_otne (
       .ev_pm_bei    (ev_pm_bei)
   );
 
+  // tandem connections, in line after the SM overhead in both directions
+  kd_tcm u_tcm (
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .cfg_tx_mode  (cfg_tcm_tx_mode),
+      .cfg_rx_mode  (cfg_tcm_rx_mode),
+      .cfg_dm_mode  (cfg_tcm_dm_mode),
+      .cfg_ais_en   (cfg_tcm_ais_en),
+      .cfg_bdi_en   (cfg_tcm_bdi_en),
+      .cfg_tim_act  (cfg_tcm_tim_act),
+      .dm_start     (dm_start),
+      .dm_level     (dm_level),
+      .inj_tcm_bip  (inj_tcm_bip),
+      .tx_in_valid  (ohp_smt_valid),
+      .tx_in_data   (ohp_smt_data),
+      .tx_in_sb     (ohp_smt_sb),
+      .tx_out_valid (tcm_tx_valid),
+      .tx_out_data  (tcm_tx_data),
+      .tx_out_sb    (tcm_tx_sb),
+      .tx_bip       (ohp_smt_bip),
+      .tx_tti_valid (tti_tx_valid),
+      .tx_tti_mfas  (tti_tx_mfas),
+      .tx_tti_bytes (tti_tx_bytes),
+      .rx_in_valid  (ohp_smr_valid),
+      .rx_in_data   (ohp_smr_data),
+      .rx_in_sb     (ohp_smr_sb),
+      .rx_out_valid (tcm_rx_valid),
+      .rx_out_data  (tcm_rx_data),
+      .rx_out_sb    (tcm_rx_sb),
+      .rx_bip       (ohp_smr_bip),
+      .rx_bip_ok    (ohp_smr_bip_ok),
+      .rx_tti_valid (tcm_rx_tti_valid),
+      .rx_tti_mfas  (tcm_rx_tti_mfas),
+      .rx_tti_bytes (tcm_rx_tti_bytes),
+      .tim          (st_tti_tim[KD_TTI_LAYER_TCM1+:KD_TCM_LEVELS]),
+      .lof          (st_lof),
+      .lom          (st_lom),
+      .lane_align   (st_lane_align),
+      .ais_req      (tcm_ais_req),
+      .st_ltc       (st_tcm_ltc),
+      .st_ais       (st_tcm_ais),
+      .st_lck       (st_tcm_lck),
+      .st_oci       (st_tcm_oci),
+      .st_iae       (st_tcm_iae),
+      .st_biae      (st_tcm_biae),
+      .st_bdi       (st_tcm_bdi),
+      .st_tsf       (st_tcm_tsf),
+      .st_dm_running(st_dm_running),
+      .st_dm_done   (st_dm_done),
+      .st_dm_failed (st_dm_failed),
+      .dm_result    (val_dm_result),
+      .ev_dm_done   (ev_dm_done),
+      .ev_dm_failed (ev_dm_failed),
+      .ev_bip       (ev_tcm_bip),
+      .ev_bei       (ev_tcm_bei)
+  );
+
+  // trail trace tables, fetched by the MFAS of each frame as it leaves the transmit grid
+  kd_tti u_tti (
+      .clk           (clk),
+      .rst_n         (dp_rst_n),
+      .cfg_tim_mode  (cfg_tim_mode),
+      .fetch_valid   (frm_txg_valid),
+      .fetch_sb      (frm_txg_sb),
+      .tx_tti_valid  (tti_tx_valid),
+      .tx_tti_mfas   (tti_tx_mfas),
+      .tx_tti_bytes  (tti_tx_bytes),
+      .rx_tti_valid  (tcm_rx_tti_valid),
+      .rx_tti_mfas   (tcm_rx_tti_mfas),
+      .rx_tti_bytes  (tcm_rx_tti_bytes),
+      .win_wr        (win_wr),
+      .win_rd        (win_rd),
+      .win_validate  (win_validate),
+      .win_invalidate(win_invalidate),
+      .win_table     (win_table),
+      .win_layer     (win_layer),
+      .win_byte      (win_byte),
+      .win_wdata     (win_wdata),
+      .win_done      (win_done),
+      .win_rdata     (win_rdata),
+      .win_rvalid    (win_rvalid),
+      .win_runcorr   (win_runcorr),
+      .inj_ecc_single(inj_tti_ecc_single),
+      .inj_ecc_double(inj_tti_ecc_double),
+      .tim           (st_tti_tim),
+      .st_tx_valid   (st_tti_tx_valid),
+      .st_exp_valid  (st_tti_exp_valid),
+      .st_rx_valid   (st_tti_rx_valid),
+      .ev_ecc_corr   (ev_tti_ecc_corr),
+      .ev_ecc_uncorr (ev_tti_ecc_uncorr)
+  );
+
   // transmit: FEC
   kd_fenc u_fenc (
       .clk        (clk),
       .rst_n      (dp_rst_n),
       .inj_fec_sym(inj_fec_sym),
-      .in_valid   (ohp_smt_valid),
-      .in_data    (ohp_smt_data),
-      .in_sb      (ohp_smt_sb),
+      .in_valid   (tcm_tx_valid),
+      .in_data    (tcm_tx_data),
+      .in_sb      (tcm_tx_sb),
       .out_valid  (fenc_valid),
       .out_data   (fenc_data),
       .out_sb     (fenc_sb)
@@ -614,9 +836,9 @@ module kd_otne (
       .zeroize           (zeroize),
       .inj_ecc_single    (inj_srx_ecc_single),
       .inj_ecc_double    (inj_srx_ecc_double),
-      .in_valid          (ohp_smr_valid),
-      .in_data           (ohp_smr_data),
-      .in_sb             (ohp_smr_sb),
+      .in_valid          (tcm_rx_valid),
+      .in_data           (tcm_rx_data),
+      .in_sb             (tcm_rx_sb),
       .out_valid         (sec_rx_valid),
       .out_data          (sec_rx_data),
       .out_sb            (sec_rx_sb),
