@@ -533,8 +533,9 @@ A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect w
 - a trail trace command while ``TTI_ADDR`` names no entry: ``TABLE`` 3, layer 1 (PM) of the
   transmit table, or a byte above 31 of the expected table
 - ``TTI_WRITE``, ``TTI_VALIDATE`` or ``TTI_INVALIDATE`` of table 2 (the accepted traces are read-only)
-- ``DM_START`` with ``DM_LEVEL`` 0 or 7, or for a level whose ``TCM_CTRLk.DM_MODE`` is not originate
-  or whose ``TCM_STATUSk.DM_RUNNING`` reads set
+- ``DM_START`` with ``DM_LEVEL`` 0 or 7, for a level whose ``TCM_CTRLk.DM_MODE`` is not originate
+  or whose ``TCM_STATUSk.DM_RUNNING`` reads set, or while ``CFG_BUSY`` is set, because the datapath
+  may still hold the old ``DM_MODE`` until the handoff lands
 - a transmit key load names the slot shown in ``TX_SLOT_ACTIVE`` while that slot is ready (an empty
   active slot, after zeroize or a datapath reset, can be loaded)
 - a transmit key load names the other transmit slot while ``TX_SLOT_DRAIN`` is set
@@ -1113,8 +1114,10 @@ Level status and delay measurement
      - The last measurement failed
 
 Bits 8:0 read zero while the level's ``RX_MODE`` is transparent. ``DM_RESULTk`` reads the result in
-bits 15:0 while ``DM_DONE`` reads set, and zero otherwise. The datapath holds the result steady from
-before ``DM_DONE`` sets until the next start, so the register map can take it then. The datapath sets
+bits 15:0 while ``DM_DONE`` reads set, and zero otherwise. The datapath sets the result and
+``DM_DONE`` in the same ``clk`` cycle and holds the result until the next start. ``DM_DONE`` is held
+back one more ``pclk`` cycle than the other bits (three or four cycles behind the datapath), so that
+every result bit has passed its synchronizer when it reads set. The datapath sets
 ``DM_RUNNING`` in the cycle in which it takes a start, so from the first access that reads
 ``CMD_BUSY`` clear after an accepted ``DM_START``, ``TCM_STATUSk`` shows that measurement running or
 ended. A start is refused with ``pslverr`` as `Commands`_ lists. For example, to measure on TCM1,
