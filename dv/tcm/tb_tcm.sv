@@ -238,7 +238,7 @@ module tb_tcm;
   logic [7:0] q_sm_tti, q_pm_tti, q_mfas, q_dm, q_bip;
   bit q_bip_ok;
   logic [23:0] q_field[1:6];
-  int q_wa_snap;  // transmit word-102 count when word 102 of this frame passed
+  int q_wa_snap[1:6];  // each level's count when word 102 of this frame passed
   logic [11:0] rx_mode_now = '0;
   logic [5:0] ais_en_now = '0, bdi_en_now = '0, tim_act_now = '0;
 
@@ -350,12 +350,15 @@ module tb_tcm;
   // ---------------------------------------------------------------------------------------------
 
   bit d_running[1:6], d_pending[1:6], d_done[1:6], d_failed[1:6], d_value[1:6], d_counting[1:6];
-  int d_base[1:6], d_run[1:6], d_first[1:6];
+  int d_count[1:6], d_run[1:6], d_first[1:6];
+  longint unsigned d_taken_at[1:6];
   int d_result[1:6];
   logic [1:0] d_mode_now[1:6];
-  bit d_loop[1:6];
+  // looped-back bit: the latest qualified one, the one before, and the first cycle of a transmit
+  // word 102 at the stage input that carries the latest
+  bit d_loop[1:6], d_loop_before[1:6];
+  longint unsigned d_loop_from[1:6];
   int d_ev_done = 0, d_ev_failed = 0, dut_ev_done = 0, dut_ev_failed = 0;
-  int tx_wa_count = 0;  // transmit words 102 seen
   int cov_dm_done = 0, cov_dm_refused = 0;
   int cov_dm_fail[string];
   int dm_results [$];
@@ -375,8 +378,9 @@ module tb_tcm;
 
   logic [5:0] t_src = '0;
   int t_frame = -1;
-  int t_last_break = -100;
-  bit t_break_here = 0;
+  bit t_first_word = 1;
+  bit t_break_prev = 0;
+  int t_iae_left[1:6];
   bit t_inj[1:6];
   logic [55:0] t_tti = '0;
   logic [55:0] tti_sent = '0;
@@ -394,8 +398,9 @@ module tb_tcm;
   word_t rx_exp[$];
 
   // Every input word of both stages, in the order of the clock edge that takes it. Start and
-  // line defects are taken before the words of the same edge, and the receive word 102 before the
-  // transmit one, so that a transmit word 102 taken at the same edge is not counted.
+  // line defects are taken before the words of the same edge, and the transmit word before the
+  // receive one. Both stages take two cycles, so a transmit word 102 taken at the same edge as a
+  // receive word 102 leaves in the same cycle, and its increment is in the count taken.
   always @(posedge clk) begin
     if (rst_n) begin
       // measurement starts
@@ -406,8 +411,10 @@ module tb_tcm;
           if (!d_running[k] && d_mode_now[k] == DM_ORIGINATE) begin
             d_running[k] = 1;
             d_pending[k] = 1;
+            d_taken_at[k] = cycle;
             d_done[k] = 0;
             d_failed[k] = 0;
+            d_result[k] = 0;
             d_counting[k] = 0;
             d_run[k] = 0;
             last_change = cycle;
@@ -424,8 +431,8 @@ module tb_tcm;
       // error insertion requests
       for (int k = 1; k <= 6; k++) if (inj_tcm_bip[k-1]) t_inj[k] = 1;
 
-      if (rx_in_valid) rx_word();
       if (tx_in_valid) tx_word();
+      if (rx_in_valid) rx_word();
     end
   end
 
@@ -458,10 +465,16 @@ module tb_tcm;
           for (int k = 1; k <= 6; k++) begin
             if (rx_active(rx_mode_of(mode_prev, k)) && rx_active(rx_mode_of(rx_mode_now, k)))
               level_apply(k);
-            d_loop[k] = q_dm[8-k];
           end
         end else cov_unqual++;
         dm_decision(qual);
+        if (qual) begin
+          for (int k = 1; k <= 6; k++) begin
+            d_loop_before[k] = tx_loop_bit(k);
+            d_loop[k] = q_dm[8-k];
+            d_loop_from[k] = cycle + RX_DELAY + 2 - TX_DELAY;
+          end
+        end
       end
       rx_mode_now = cfg_rx_mode;
       ais_en_now  = cfg_ais_en;
@@ -479,7 +492,7 @@ module tb_tcm;
       if (q_stage != 0) q_stage = 2;
       q_dm = get_byte(rx_in_data, 2);
       for (int k = 4; k <= 6; k++) q_field[k] = rx_in_data[319-8*field_byte(k)-:24];
-      q_wa_snap = tx_wa_count;
+      for (int k = 1; k <= 6; k++) q_wa_snap[k] = d_count[k];
       status_check();
     end else if (w == 204) begin
       q_ok = q_ok && good && (q_stage == 2);
@@ -498,6 +511,10 @@ module tb_tcm;
     rx_exp.push_back('{cycle, out, rx_in_sb});
   endtask
 
+  function automatic bit tx_loop_bit(input int k);
+    return (cycle >= d_loop_from[k]) ? d_loop[k] : d_loop_before[k];
+  endfunction
+
   task automatic dm_decision(input bit qual);
     for (int k = 1; k <= 6; k++) begin
       if (!d_running[k]) continue;
@@ -506,8 +523,10 @@ module tb_tcm;
         continue;
       end
       if (d_pending[k]) continue;
-      if (q_dm[8-k] == d_value[k]) begin
-        if (d_run[k] == 0) d_first[k] = d_counting[k] ? q_wa_snap - d_base[k] : 0;
+      if (q_dm[8-k] == d_value[k] && d_loop[k] != d_value[k]) begin
+        d_first[k] = d_counting[k] ? q_wa_snap[k] : 0;
+        d_run[k]   = 1;
+      end else if (q_dm[8-k] == d_value[k] && d_run[k] > 0) begin
         d_run[k]++;
         if (d_run[k] == 3) begin
           d_running[k] = 0;
@@ -525,19 +544,14 @@ module tb_tcm;
   task automatic tx_word();
     int w = tx_in_sb[SB_WIDX+:9];
     logic [319:0] out = tx_in_data;
-    bit iae;
+    bit iae, brk_start;
 
     if (w == 0) begin
       t_frame++;
-      t_break_here = 0;
       t_src = cfg_tx_mode;
       for (int k = 1; k <= 6; k++) begin
         d_mode_now[k] = cfg_dm_mode[2*(k-1)+:2];
         if (d_running[k] && d_mode_now[k] != DM_ORIGINATE) dm_fail(k, "mode");
-        if (d_running[k] && d_pending[k]) begin
-          d_pending[k] = 0;
-          d_value[k]   = !d_value[k];
-        end
       end
       if (tti_sent_ok && tti_sent_mfas == tx_in_sb[SB_MFAS+:8]) t_tti = tti_sent;
       else begin
@@ -548,15 +562,17 @@ module tb_tcm;
       out = set_byte(out, 7, t_tti[55:48]);
     end
 
-    // IAE from the first flagged word to the end of the 16th frame after the last flagged frame
-    if (tx_in_sb[SB_BREAK]) begin
-      t_break_here = 1;
-      t_last_break = t_frame;
-    end
-    iae = t_break_here || (t_frame - t_last_break >= 1 && t_frame - t_last_break <= 16);
+    // IAE in the 16 STAT bytes of each level after a break starts, that is after a flagged word
+    // whose word before was not flagged, or after the first word since reset
+    brk_start = (tx_in_sb[SB_BREAK] && !t_break_prev) || t_first_word;
+    t_break_prev = tx_in_sb[SB_BREAK];
+    t_first_word = 0;
 
     for (int k = 1; k <= 6; k++) begin
-      if (w == field_word(k) && t_src[k-1]) begin
+      if (w != field_word(k)) continue;
+      iae = (t_iae_left[k] != 0);
+      if (iae) t_iae_left[k]--;
+      if (t_src[k-1]) begin
         logic [7:0] bip = tx_bip;
         if (t_inj[k]) begin
           bip = ~bip;
@@ -576,22 +592,29 @@ module tb_tcm;
       end
     end
 
+    if (brk_start) for (int k = 1; k <= 6; k++) t_iae_left[k] = 16;
+
     if (w == 102) begin
+      // frame 0 is the first whose word 102 enters after the start was taken, the count goes up
+      // with each later one and fails where it would pass the limit
       for (int k = 1; k <= 6; k++) begin
-        if (d_mode_now[k] == DM_LOOPBACK) begin
-          out[dm_data_bit(k)] = d_loop[k];
-          cov_tx_loop++;
-        end else if (d_mode_now[k] == DM_ORIGINATE) out[dm_data_bit(k)] = d_value[k];
+        if (!d_running[k]) continue;
+        if (d_pending[k] && cycle > d_taken_at[k]) begin
+          d_pending[k] = 0;
+          d_value[k] = !d_value[k];
+          d_counting[k] = 1;
+          d_count[k] = 0;
+        end else if (d_counting[k]) begin
+          if (d_count[k] == DM_LIMIT) dm_fail(k, "limit");
+          else d_count[k]++;
+        end
       end
 
-      // frame count of the measurements
-      tx_wa_count++;
       for (int k = 1; k <= 6; k++) begin
-        if (!d_running[k] || d_pending[k]) continue;
-        if (!d_counting[k]) begin
-          d_counting[k] = 1;
-          d_base[k] = tx_wa_count;
-        end else if (tx_wa_count - d_base[k] >= DM_LIMIT) dm_fail(k, "limit");
+        if (d_mode_now[k] == DM_LOOPBACK) begin
+          out[dm_data_bit(k)] = tx_loop_bit(k);
+          cov_tx_loop++;
+        end else if (d_mode_now[k] == DM_ORIGINATE) out[dm_data_bit(k)] = d_value[k];
       end
     end
     tx_exp.push_back('{cycle, out, tx_in_sb});
@@ -723,9 +746,8 @@ module tb_tcm;
           d_done[k],
           d_failed[k]
           ));
-      if (d_done[k])
-        check(dm_result[16*(k-1)+:16] == d_result[k], $sformatf(
-              "TCM%0d measured %0d frames, expected %0d", k, dm_result[16*(k-1)+:16], d_result[k]));
+      check(dm_result[16*(k-1)+:16] == d_result[k], $sformatf(
+            "TCM%0d measured %0d frames, expected %0d", k, dm_result[16*(k-1)+:16], d_result[k]));
     end
     check(ais_req == exp_ais_req, $sformatf("squelch request %b, expected %b", ais_req, exp_ais_req
           ));
@@ -1076,13 +1098,14 @@ module tb_tcm;
   endtask
 
   // measurements through the loopback line, with the results, refusals and failures
-  // The line adds one cycle to its delay, and the round trip counted runs from the transmit input
-  // to the receive input. A result counts the transmit words 102 after that of the first frame
-  // with the new value, up to the receive word 102 of the first such frame received.
+  // The receive input takes a transmit output word at the next edge when the line has no delay, so
+  // a word 102 reaches the receive input TX_DELAY + delay cycles after it entered the transmit stage. A result counts the frames
+  // f >= 1 after frame 0 whose word 102 leaves the transmit stage no later than the received word
+  // 102 of frame 0 leaves the receive stage, 408 cycles apart with every cycle valid.
   task automatic measure(input int delay, input int level_mask, input int frames,
                          input bit expect_done = 0);
-    int round_trip = TX_DELAY + 1 + delay;
-    int expected = (round_trip + WORDS - 1) / WORDS - 1;
+    int round_trip = TX_DELAY + delay;
+    int expected = (round_trip + RX_DELAY - TX_DELAY) / WORDS;
     line_delay = delay;
     line_q.delete();
     run_frames(3);
@@ -1117,6 +1140,8 @@ module tb_tcm;
     // results through 0, 1 and 100 frames and odd cycles of line delay
     measure(0, 6'b111111, 8, 1);
     measure(5, 6'b000001, 8, 1);
+    measure(405, 6'b100000, 8, 1);
+    measure(406, 6'b100000, 8, 1);
     measure(408 + 37, 6'b010010, 10, 1);
     hook(frame_no + 3 + 20, 220, "start3");  // refused, level 3 still running
     hook(frame_no + 3 + 21, 220, "start7");  // no such level
@@ -1152,8 +1177,8 @@ module tb_tcm;
     run_frames(2);
     hook(frame_no, 102, "start6");
 
-    // the frame after the start is the first with the new value, and each later one adds one
-    run_frames(int'(DM_LIMIT) + 1);
+    // the frame after the start is frame 0, and each later one adds one up to the limit
+    run_frames(int'(DM_LIMIT) + 2);
     check(st_dm_running[5] && d_running[6], "TCM6 measurement ended below the limit");
     run_frames(1);
     @(negedge clk);
@@ -1185,8 +1210,13 @@ module tb_tcm;
       d_failed[k] = 0;
       d_value[k] = 0;
       d_counting[k] = 0;
+      d_count[k] = 0;
+      d_result[k] = 0;
       d_mode_now[k] = DM_PASS;
       d_loop[k] = 0;
+      d_loop_before[k] = 0;
+      d_loop_from[k] = 0;
+      t_iae_left[k] = 0;
     end
     for (int i = 0; i < 8; i++) cov_acc[i] = 0;
     repeat (5) @(negedge clk);

@@ -128,9 +128,8 @@ module kd_tcm (
   wire [KD_TCM_LEVELS*KD_TCM_BEI_W-1:0] tcm_bei_back;
   wire [KD_TCM_LEVELS-1:0] tcm_bdi_back;
   wire [KD_TCM_LEVELS-1:0] tcm_dm_loop;
-  wire [KD_TCM_LEVELS-1:0] tcm_dm_value;
+  wire [KD_TCM_LEVELS-1:0] tcm_dm_send;
   wire [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] tcm_dm_mode;
-  wire tcm_tx_frame_start;
   wire tcm_tx_dm_word;
 
   kd_tcm_tx u_tx (
@@ -152,9 +151,8 @@ module kd_tcm (
       .bei_back   (tcm_bei_back),
       .bdi_back   (tcm_bdi_back),
       .dm_loop    (tcm_dm_loop),
-      .dm_value   (tcm_dm_value),
+      .dm_send    (tcm_dm_send),
       .dm_mode    (tcm_dm_mode),
-      .frame_start(tcm_tx_frame_start),
       .dm_word    (tcm_tx_dm_word)
   );
 
@@ -164,6 +162,8 @@ module kd_tcm (
   wire [KD_TCM_LEVELS-1:0] tcm_bdi_en;
   wire [KD_TCM_LEVELS-1:0] tcm_tim_act;
   wire tcm_rx_dm_word;
+  wire tcm_rec_early_valid;
+  wire tcm_rec_early_qualified;
   wire tcm_rec_valid;
   wire tcm_rec_qualified;
   wire [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] tcm_rec_mode;
@@ -176,35 +176,37 @@ module kd_tcm (
   wire [7:0] tcm_rec_pm_tti;
 
   kd_tcm_rx u_rx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg_rx_mode  (cfg_rx_mode),
-      .cfg_ais_en   (cfg_ais_en),
-      .cfg_bdi_en   (cfg_bdi_en),
-      .cfg_tim_act  (cfg_tim_act),
-      .in_valid     (rx_in_valid),
-      .in_data      (rx_in_data),
-      .in_sb        (rx_in_sb),
-      .out_valid    (rx_out_valid),
-      .out_data     (rx_out_data),
-      .out_sb       (rx_out_sb),
-      .rx_bip       (rx_bip),
-      .rx_bip_ok    (rx_bip_ok),
-      .rx_mode      (tcm_rx_mode),
-      .ais_en       (tcm_ais_en),
-      .bdi_en       (tcm_bdi_en),
-      .tim_act      (tcm_tim_act),
-      .dm_word      (tcm_rx_dm_word),
-      .rec_valid    (tcm_rec_valid),
-      .rec_qualified(tcm_rec_qualified),
-      .rec_mode     (tcm_rec_mode),
-      .rec_fields   (tcm_rec_fields),
-      .rec_dm       (tcm_rec_dm),
-      .rec_bip      (tcm_rec_bip),
-      .rec_bip_ok   (tcm_rec_bip_ok),
-      .rec_mfas     (tcm_rec_mfas),
-      .rec_sm_tti   (tcm_rec_sm_tti),
-      .rec_pm_tti   (tcm_rec_pm_tti)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_rx_mode        (cfg_rx_mode),
+      .cfg_ais_en         (cfg_ais_en),
+      .cfg_bdi_en         (cfg_bdi_en),
+      .cfg_tim_act        (cfg_tim_act),
+      .in_valid           (rx_in_valid),
+      .in_data            (rx_in_data),
+      .in_sb              (rx_in_sb),
+      .out_valid          (rx_out_valid),
+      .out_data           (rx_out_data),
+      .out_sb             (rx_out_sb),
+      .rx_bip             (rx_bip),
+      .rx_bip_ok          (rx_bip_ok),
+      .rx_mode            (tcm_rx_mode),
+      .ais_en             (tcm_ais_en),
+      .bdi_en             (tcm_bdi_en),
+      .tim_act            (tcm_tim_act),
+      .dm_word            (tcm_rx_dm_word),
+      .rec_early_valid    (tcm_rec_early_valid),
+      .rec_early_qualified(tcm_rec_early_qualified),
+      .rec_valid          (tcm_rec_valid),
+      .rec_qualified      (tcm_rec_qualified),
+      .rec_mode           (tcm_rec_mode),
+      .rec_fields         (tcm_rec_fields),
+      .rec_dm             (tcm_rec_dm),
+      .rec_bip            (tcm_rec_bip),
+      .rec_bip_ok         (tcm_rec_bip_ok),
+      .rec_mfas           (tcm_rec_mfas),
+      .rec_sm_tti         (tcm_rec_sm_tti),
+      .rec_pm_tti         (tcm_rec_pm_tti)
   );
 
   // trail trace bytes of each qualified frame
@@ -282,27 +284,26 @@ module kd_tcm (
       );
 
       kd_tcm_dm u_dm (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .dm_mode       (tcm_dm_mode[level*KD_TCM_MODE_W+:KD_TCM_MODE_W]),
-          .start         (tcm_start[level]),
-          .tx_frame_start(tcm_tx_frame_start),
-          .tx_dm_word    (tcm_tx_dm_word),
-          .rx_dm_word    (tcm_rx_dm_word),
-          .rec_valid     (tcm_rec_valid),
-          .rec_qualified (tcm_rec_qualified),
-          .rec_dm        (tcm_rec_dm[kd_tcm_dm_bit(level)]),
-          .lof           (lof),
-          .lom           (lom),
-          .lane_align    (lane_align),
-          .dm_value      (tcm_dm_value[level]),
-          .dm_loop       (tcm_dm_loop[level]),
-          .running       (st_dm_running[level]),
-          .done          (st_dm_done[level]),
-          .failed        (st_dm_failed[level]),
-          .result        (dm_result[level*KD_TCM_DM_W+:KD_TCM_DM_W]),
-          .ev_done       (ev_dm_done[level]),
-          .ev_failed     (ev_dm_failed[level])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .dm_mode      (tcm_dm_mode[level*KD_TCM_MODE_W+:KD_TCM_MODE_W]),
+          .start        (tcm_start[level]),
+          .tx_dm_word   (tcm_tx_dm_word),
+          .rx_dm_word   (tcm_rx_dm_word),
+          .rec_valid    (tcm_rec_early_valid),
+          .rec_qualified(tcm_rec_early_qualified),
+          .rec_dm       (tcm_rec_dm[kd_tcm_dm_bit(level)]),
+          .lof          (lof),
+          .lom          (lom),
+          .lane_align   (lane_align),
+          .dm_send      (tcm_dm_send[level]),
+          .dm_loop      (tcm_dm_loop[level]),
+          .running      (st_dm_running[level]),
+          .done         (st_dm_done[level]),
+          .failed       (st_dm_failed[level]),
+          .result       (dm_result[level*KD_TCM_DM_W+:KD_TCM_DM_W]),
+          .ev_done      (ev_dm_done[level]),
+          .ev_failed    (ev_dm_failed[level])
       );
     end
   endgenerate

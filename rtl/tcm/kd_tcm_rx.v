@@ -3,7 +3,8 @@
 // 102 and 204, and the next word 0 decides whether the frame qualifies: all four words in order,
 // in frame and multiframe, lane-aligned and without a break, both words 0 with the FAS. Each
 // decision is handed on as one frame record, two cycles after that word 0, with the modes the
-// frame was received in.
+// frame was received in. The decision itself, a cycle earlier, serves the DMti bits, which the
+// record already holds then.
 module kd_tcm_rx (
     clk,
     rst_n,
@@ -24,6 +25,8 @@ module kd_tcm_rx (
     bdi_en,
     tim_act,
     dm_word,
+    rec_early_valid,
+    rec_early_qualified,
     rec_valid,
     rec_qualified,
     rec_mode,
@@ -61,6 +64,8 @@ module kd_tcm_rx (
   output reg [KD_TCM_LEVELS-1:0] bdi_en;
   output reg [KD_TCM_LEVELS-1:0] tim_act;
   output reg dm_word;
+  output wire rec_early_valid;
+  output wire rec_early_qualified;
   output reg rec_valid;
   output reg rec_qualified;
   output reg [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] rec_mode;
@@ -149,6 +154,9 @@ module kd_tcm_rx (
       chain_ok_q <= 1'b0;
     end
   end
+
+  assign rec_early_valid     = decide;
+  assign rec_early_qualified = qualified;
 
   // byte extraction for the frame under way, handed to the record at the next word 0
   reg [7:0] sm_tti_q;

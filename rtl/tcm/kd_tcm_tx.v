@@ -21,9 +21,8 @@ module kd_tcm_tx (
     bei_back,
     bdi_back,
     dm_loop,
-    dm_value,
+    dm_send,
     dm_mode,
-    frame_start,
     dm_word
 );
 
@@ -49,9 +48,8 @@ module kd_tcm_tx (
   input wire [KD_TCM_LEVELS*KD_TCM_BEI_W-1:0] bei_back;
   input wire [KD_TCM_LEVELS-1:0] bdi_back;
   input wire [KD_TCM_LEVELS-1:0] dm_loop;
-  input wire [KD_TCM_LEVELS-1:0] dm_value;
+  input wire [KD_TCM_LEVELS-1:0] dm_send;
   output reg [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] dm_mode;
-  output reg frame_start;
   output reg dm_word;
 
   localparam TTI_W = KD_TTI_TX_LAYERS * 8;
@@ -62,7 +60,6 @@ module kd_tcm_tx (
   wire word0 = in_valid && (widx == 9'd0);
   wire word_a = in_valid && (widx == KD_TCM_WORD_A[KD_WIDX_W-1:0]);
   wire word_b = in_valid && (widx == KD_TCM_WORD_B[KD_WIDX_W-1:0]);
-  wire break_word = in_valid && in_sb[KD_SB_BREAK];
 
   // trail trace bytes, held until the word 0 of their frame
   reg tti_next_ok_q;
@@ -111,22 +108,6 @@ module kd_tcm_tx (
     end
   end
 
-  // IAE for the frames after a break
-  // We load one more than the frame count because the first decrement falls on the word 0 of the
-  // first frame after the break, which must still carry IAE.
-  reg [KD_TCM_IAE_W-1:0] iae_left_q;
-  wire iae_now = break_word || (iae_left_q != {KD_TCM_IAE_W{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iae_left_q <= {KD_TCM_IAE_W{1'b0}};
-    end else if (break_word) begin
-      iae_left_q <= KD_TCM_IAE_FRAMES[KD_TCM_IAE_W-1:0] + 1'b1;
-    end else if (word0 && (iae_left_q != {KD_TCM_IAE_W{1'b0}})) begin
-      iae_left_q <= iae_left_q - 1'b1;
-    end
-  end
-
   // per-level BIP-8 insertion, held for the level's next sourced word
   reg [KD_TCM_LEVELS-1:0] inj_pending_q;
   reg [KD_TCM_LEVELS-1:0] inj_now;
@@ -148,11 +129,44 @@ module kd_tcm_tx (
     end
   end
 
+  // IAE in the 16 STAT bytes of each level after a break starts
+  // A break starts at a flagged word after an unflagged one, and at the first word after reset. A
+  // level's STAT byte in the start word itself still belongs to what came before.
+  reg first_word_q;
+  reg break_prev_q;
+  reg [KD_TCM_IAE_W-1:0] iae_left_q[0:KD_TCM_LEVELS-1];
+  wire break_start = in_valid && ((in_sb[KD_SB_BREAK] && !break_prev_q) || first_word_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_word_q <= 1'b1;
+      break_prev_q <= 1'b0;
+    end else if (in_valid) begin
+      first_word_q <= 1'b0;
+      break_prev_q <= in_sb[KD_SB_BREAK];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (level_idx = 0; level_idx < KD_TCM_LEVELS; level_idx = level_idx + 1) begin
+        iae_left_q[level_idx] <= {KD_TCM_IAE_W{1'b0}};
+      end
+    end else begin
+      for (level_idx = 0; level_idx < KD_TCM_LEVELS; level_idx = level_idx + 1) begin
+        if (break_start) begin
+          iae_left_q[level_idx] <= KD_TCM_IAE_FRAMES[KD_TCM_IAE_W-1:0];
+        end else if (level_word[level_idx] && (iae_left_q[level_idx] != {KD_TCM_IAE_W{1'b0}})) begin
+          iae_left_q[level_idx] <= iae_left_q[level_idx] - 1'b1;
+        end
+      end
+    end
+  end
+
   // fields of the levels and the DMti bits
   reg [KD_TCM_LEVELS*FIELD_W-1:0] field_next;
   reg [KD_TCM_LEVELS-1:0] dm_insert;
   reg [KD_TCM_LEVELS-1:0] dm_bit;
-  wire [2:0] stat_next = iae_now ? KD_TCM_STAT_IAE : KD_STAT_NORMAL;
 
   always @* begin
     for (level_idx = 0; level_idx < KD_TCM_LEVELS; level_idx = level_idx + 1) begin
@@ -161,7 +175,7 @@ module kd_tcm_tx (
         tx_bip ^ {8{inj_now[level_idx]}},
         bei_back[level_idx*KD_TCM_BEI_W+:KD_TCM_BEI_W],
         bdi_back[level_idx],
-        stat_next
+        (iae_left_q[level_idx] != {KD_TCM_IAE_W{1'b0}}) ? KD_TCM_STAT_IAE : KD_STAT_NORMAL
       };
       case (dm_mode[level_idx*KD_TCM_MODE_W+:KD_TCM_MODE_W])
         KD_TCM_DM_LOOPBACK: begin
@@ -170,7 +184,7 @@ module kd_tcm_tx (
         end
         KD_TCM_DM_ORIGINATE: begin
           dm_insert[level_idx] = 1'b1;
-          dm_bit[level_idx] = dm_value[level_idx];
+          dm_bit[level_idx] = dm_send[level_idx];
         end
         default: begin
           dm_insert[level_idx] = 1'b0;
@@ -195,13 +209,11 @@ module kd_tcm_tx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1    <= 1'b0;
-      frame_start <= 1'b0;
-      dm_word     <= 1'b0;
+      valid_s1 <= 1'b0;
+      dm_word  <= 1'b0;
     end else begin
-      valid_s1    <= in_valid;
-      frame_start <= word0;
-      dm_word     <= word_a;
+      valid_s1 <= in_valid;
+      dm_word  <= word_a;
     end
   end
 
