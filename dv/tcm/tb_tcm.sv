@@ -511,7 +511,11 @@ module tb_tcm;
     rx_exp.push_back('{cycle, out, rx_in_sb});
   endtask
 
+  int cov_loop_edge = 0, cov_loop_edge_before = 0;
+
   function automatic bit tx_loop_bit(input int k);
+    if (cycle == d_loop_from[k]) cov_loop_edge++;
+    if (cycle + 1 == d_loop_from[k]) cov_loop_edge_before++;
     return (cycle >= d_loop_from[k]) ? d_loop[k] : d_loop_before[k];
   endfunction
 
@@ -936,6 +940,8 @@ module tb_tcm;
   // frame and aligned, with faults on words 102 of the listed transmit frames
   int line_delay = 0;
   int line_fault_frame = -1;
+  int line_dm_level = 0;  // a far end that sends its own DMti on this level, new every frame
+  bit line_dm_value = 0;
   typedef struct {
     bit valid;
     logic [319:0] data;
@@ -952,6 +958,10 @@ module tb_tcm;
       if (tx_out_valid) begin
         in.sb[SB_INF] = 1;
         in.sb[SB_INM] = 1;
+        if (line_dm_level != 0 && in.sb[SB_WIDX+:9] == 9'd102) begin
+          line_dm_value = !line_dm_value;
+          in.data[dm_data_bit(line_dm_level)] = line_dm_value;
+        end
         in.sb[SB_LALIGN] = !(line_fault_frame >= 0 && in.sb[SB_MFAS+:8] == 8'(line_fault_frame) &&
                              in.sb[SB_WIDX+:9] == 9'd102);
       end
@@ -1167,6 +1177,18 @@ module tb_tcm;
     measure(60, 6'b010000, 4);
     hook(frame_no + 3 + 1, 300, "dm6_pass");
     measure(60, 6'b100000, 4);
+
+    // loopback of a far end's bits, with the transmit word 102 one and two cycles after the
+    // confirming receive word 0 at the stage inputs
+    cfg_dm_mode[1:0] = DM_LOOPBACK;
+    line_dm_level = 1;
+    line_delay = 102 - TX_DELAY - 2;
+    line_q.delete();
+    run_frames(6);
+    line_delay = 102 - TX_DELAY - 1;
+    line_q.delete();
+    run_frames(6);
+    line_dm_level = 0;
   endtask
 
   // time limit: only the words a measurement counts, nothing received
@@ -1254,6 +1276,11 @@ module tb_tcm;
     end
     if (part == "all" || part == "dm") begin
       check(cov_dm_done >= 10, $sformatf("%0d measurements done", cov_dm_done));
+      check(cov_loop_edge > 2 && cov_loop_edge_before > 2, $sformatf(
+            "looped-back bit taken %0d times at its first cycle and %0d times just before",
+            cov_loop_edge,
+            cov_loop_edge_before
+            ));
       check(cov_dm_refused == 2, $sformatf("%0d starts refused", cov_dm_refused));
       check(cov_dm_fail.exists("unqualified") && cov_dm_fail.exists("lof") && cov_dm_fail.exists(
             "lom") && cov_dm_fail.exists("lane") && cov_dm_fail.exists("mode"),
