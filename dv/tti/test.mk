@@ -13,3 +13,11 @@ test-tti-%:
 # frames at the spacing of the datapath, 408 cycles
 test-tti-basic-frame408:
 	$(call kd_sim,dv/tti/tb_tti.f,tb_tti,2,+TEST=basic +PERIOD=408 $(call kd_rand_init,2,kd_tti),$(BUILD)/tti/basic_frame408.log)
+
+# the unit alone through synthesis lint: no latch, loop, undriven or multiply driven net
+TESTS += test-tti-elab
+
+test-tti-elab:
+	@mkdir -p $(BUILD)/tti
+	@$(call SYN_LINT,kd_tti,dv/tti/tti_elab.f) > $(BUILD)/tti/elab.log 2>&1 || { cat $(BUILD)/tti/elab.log; echo "FAIL synthesis lint kd_tti"; exit 1; }
+	@echo "synthesis lint of kd_tti passed -> $(BUILD)/tti/elab.log"

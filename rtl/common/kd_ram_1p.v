@@ -29,7 +29,11 @@ module kd_ram_1p #(
 
   generate
     if (DEPTH <= FLOP_DEPTH || MACRO == 0) begin : g_array
-      reg [WIDTH-1:0] cells   [0:DEPTH-1];
+      // The model keeps every address, so a read past DEPTH, which the
+      // checker refuses, still reads a defined word.
+      localparam STORE_DEPTH = (DEPTH <= FLOP_DEPTH) ? DEPTH : (1 << ADDR_W);
+
+      reg [WIDTH-1:0] cells[0:STORE_DEPTH-1];
       reg [WIDTH-1:0] cells_out;
 
       always @(posedge clk) begin

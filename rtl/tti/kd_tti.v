@@ -205,36 +205,16 @@ module kd_tti (
   wire [LAYERS-1:0] run_live;
   wire [LAYERS-1:0] rx_accepted;
 
-  // window command
-  reg win_busy;
-  reg win_write;
-  reg [KD_TTI_TABLE_W-1:0] win_table_q;
-  reg [LAYER_W-1:0] win_layer_q;
-  reg [WORD_W-1:0] win_word_q;
-  reg [1:0] win_lane_q;
-  reg [7:0] win_wdata_q;
-  reg [DATA_W-1:0] win_merge;
+  // window
   wire [WORD_W+1:0] win_place = byte_place(win_byte);
-  wire win_access = win_rd || win_wr;
+  wire [KD_TTI_ADDR_W-1:0] win_addr;
+  wire [DATA_W-1:0] win_merge;
   wire win_tx_layer_ok = (win_layer != 3'd1);
   wire [LAYER_W-1:0] win_tx_index = (win_layer == 3'd0) ? 3'd0 : win_layer - 3'd1;
 
-  // Reads and writes of the transmit and expected tables and reads of the
-  // accepted traces reach the RAM. Anything else completes at once and reads
-  // as zero and not valid.
-  reg win_target_ok;
-
-  always @(*) begin
-    case (win_table)
-      KD_TTI_TABLE_TX: win_target_ok = win_tx_layer_ok;
-      KD_TTI_TABLE_EXP: win_target_ok = (win_byte < KD_TTI_EXP_BYTES[KD_TTI_BYTE_W-1:0]);
-      KD_TTI_TABLE_ACC: win_target_ok = win_rd && rx_accepted[win_layer];
-      default: win_target_ok = 1'b0;
-    endcase
-  end
-
   // sequencer
-  wire seq_win_rd = win_access && win_target_ok;
+
+  wire seq_win_rd;
   wire seq_win_wr;
   wire op_valid;
   wire [KD_TTI_OP_W-1:0] op_kind;
@@ -327,7 +307,6 @@ module kd_tti (
   wire op_cand = cand_copy[op_layer];
   wire op_acc = !op_cand;
   wire op_prev = prev_in_acc[op_layer] ? op_acc : op_cand;
-  wire win_acc = !cand_copy[win_layer_q];
   reg [KD_TTI_ADDR_W-1:0] op_addr;
   reg [DATA_W-1:0] op_data;
   wire op_write = (op_kind == KD_TTI_OP_WR) || (op_kind == KD_TTI_OP_WIN_WR);
@@ -336,25 +315,13 @@ module kd_tti (
     op_data = win_merge;
     case (op_kind)
       KD_TTI_OP_FETCH: op_addr = {fetch_row_r2, op_layer};
-      KD_TTI_OP_CMP:   op_addr = {1'b0, head_word, op_layer, op_prev};
-      KD_TTI_OP_EXP:   op_addr = {EXP_ROW + {{(ROW_W - WORD_W) {1'b0}}, head_word}, op_layer};
+      KD_TTI_OP_CMP: op_addr = {1'b0, head_word, op_layer, op_prev};
+      KD_TTI_OP_EXP: op_addr = {EXP_ROW + {{(ROW_W - WORD_W) {1'b0}}, head_word}, op_layer};
       KD_TTI_OP_WR: begin
         op_addr = {1'b0, head_word, op_layer, op_cand};
         op_data = (head_lane == 2'd2) ? {head_byte, stage_layer} : {16'h0000, head_byte};
       end
-      default: begin
-        case (win_table_q)
-          KD_TTI_TABLE_TX: begin
-            op_addr = {
-              TX_ROW + {{(ROW_W - WORD_W) {1'b0}}, win_word_q},
-              (win_layer_q == 3'd0) ? 3'd0 : win_layer_q - 3'd1
-            };
-          end
-          KD_TTI_TABLE_EXP:
-          op_addr = {EXP_ROW + {{(ROW_W - WORD_W) {1'b0}}, win_word_q}, win_layer_q};
-          default: op_addr = {1'b0, win_word_q, win_layer_q, win_acc};
-        endcase
-      end
+      default: op_addr = win_addr;
     endcase
   end
 
@@ -377,7 +344,7 @@ module kd_tti (
     case (op_kind)
       KD_TTI_OP_FETCH: op_lane = fetch_lane_r2;
       KD_TTI_OP_CMP, KD_TTI_OP_EXP, KD_TTI_OP_WR: op_lane = head_lane;
-      default: op_lane = win_lane_q;
+      default: op_lane = 2'd0;
     endcase
   end
 
@@ -387,11 +354,12 @@ module kd_tti (
   // expected byte of a table not valid make no access. They go down the
   // pipeline as reads of zero, so that no word is read that was never
   // written since the reset.
+  wire [LAYERS-1:0] tx_valid_all = {1'b0, tx_valid};
   reg op_skip;
 
   always @(*) begin
     case (op_kind)
-      KD_TTI_OP_FETCH: op_skip = !tx_valid[op_layer];
+      KD_TTI_OP_FETCH: op_skip = !tx_valid_all[op_layer];
       KD_TTI_OP_CMP: op_skip = !run_live[op_layer];
       KD_TTI_OP_EXP: op_skip = !exp_valid[op_layer];
       default: op_skip = 1'b0;
@@ -572,7 +540,7 @@ module kd_tti (
   reg [TX_LAYERS*8-1:0] tx_out_bytes;
   wire fetch_result = res_valid && (res_kind == KD_TTI_OP_FETCH);
   wire fetch_result_last = fetch_result && (res_layer == TX_LAYERS[LAYER_W-1:0] - 1'b1);
-  wire [7:0] fetch_byte = (tx_valid[res_layer] && !res_double) ? res_stored : 8'h00;
+  wire [7:0] fetch_byte = (tx_valid_all[res_layer] && !res_double) ? res_stored : 8'h00;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -598,92 +566,44 @@ module kd_tti (
   assign tx_tti_mfas  = tx_out_mfas;
   assign tx_tti_bytes = tx_out_bytes;
 
+
   // window read, or the read half of a byte write
-  wire win_result = res_valid && (res_kind == KD_TTI_OP_WIN_RD);
-  reg win_done_q;
-  reg [7:0] win_rdata_q;
-  reg win_rvalid_q;
-  reg win_runcorr_q;
-  reg win_table_valid;
-
-  always @(*) begin
-    case (win_table_q)
-      KD_TTI_TABLE_TX: win_table_valid = tx_valid[(win_layer_q==3'd0)?3'd0 : win_layer_q-3'd1];
-      KD_TTI_TABLE_EXP: win_table_valid = exp_valid[win_layer_q];
-      default: win_table_valid = rx_accepted[win_layer_q];
-    endcase
-  end
-
-  assign seq_win_wr = win_result && win_write;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_busy      <= 1'b0;
-      win_write     <= 1'b0;
-      win_done_q    <= 1'b0;
-      win_rdata_q   <= 8'h00;
-      win_rvalid_q  <= 1'b0;
-      win_runcorr_q <= 1'b0;
-    end else begin
-      win_done_q <= 1'b0;
-      if (win_access && !win_busy) begin
-        win_write <= win_wr;
-        if (win_target_ok) begin
-          win_busy <= 1'b1;
-        end else begin
-          win_done_q <= 1'b1;
-          if (win_rd) begin
-            win_rdata_q   <= 8'h00;
-            win_rvalid_q  <= 1'b0;
-            win_runcorr_q <= 1'b0;
-          end
-        end
-      end else if ((win_validate || win_invalidate) && !win_busy) begin
-        win_done_q <= 1'b1;
-      end
-      if (win_result) begin
-        if (!win_write) begin
-          win_busy      <= 1'b0;
-          win_done_q    <= 1'b1;
-          win_rdata_q   <= res_double ? 8'h00 : res_stored;
-          win_rvalid_q  <= win_table_valid;
-          win_runcorr_q <= res_double;
-        end
-      end
-      if (grant_win && op_kind == KD_TTI_OP_WIN_WR) begin
-        win_busy   <= 1'b0;
-        win_done_q <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (win_access && !win_busy) begin
-      win_table_q <= win_table;
-      win_layer_q <= win_layer;
-      win_word_q  <= win_place[WORD_W+1:2];
-      win_lane_q  <= win_place[1:0];
-      win_wdata_q <= win_wdata;
-    end
-    if (win_result) begin
-      case (win_lane_q)
-        2'd1: win_merge <= {res_data[23:16], win_wdata_q, res_data[7:0]};
-        2'd2: win_merge <= {win_wdata_q, res_data[15:0]};
-        default: win_merge <= {res_data[23:8], win_wdata_q};
-      endcase
-    end
-  end
-
-  assign win_done    = win_done_q;
-  assign win_rdata   = win_rdata_q;
-  assign win_rvalid  = win_rvalid_q;
-  assign win_runcorr = win_runcorr_q;
+  kd_tti_win u_win (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .win_wr        (win_wr),
+      .win_rd        (win_rd),
+      .win_validate  (win_validate),
+      .win_invalidate(win_invalidate),
+      .win_table     (win_table),
+      .win_layer     (win_layer),
+      .win_byte      (win_byte),
+      .win_word      (win_place[WORD_W+1:2]),
+      .win_lane      (win_place[1:0]),
+      .win_wdata     (win_wdata),
+      .tx_valid      (tx_valid),
+      .exp_valid     (exp_valid),
+      .rx_valid      (rx_accepted),
+      .cand_copy     (cand_copy),
+      .read_done     (res_valid && (res_kind == KD_TTI_OP_WIN_RD)),
+      .read_data     (res_data),
+      .read_double   (res_double),
+      .write_granted (grant_win && (op_kind == KD_TTI_OP_WIN_WR)),
+      .rd_req        (seq_win_rd),
+      .wr_req        (seq_win_wr),
+      .addr          (win_addr),
+      .merge         (win_merge),
+      .win_done      (win_done),
+      .win_rdata     (win_rdata),
+      .win_rvalid    (win_rvalid),
+      .win_runcorr   (win_runcorr)
+  );
 
   // status
-  assign st_tx_valid = tx_valid;
-  assign st_exp_valid = exp_valid;
-  assign st_rx_valid = rx_accepted;
-  assign ev_ecc_corr = res_single;
+  assign st_tx_valid   = tx_valid;
+  assign st_exp_valid  = exp_valid;
+  assign st_rx_valid   = rx_accepted;
+  assign ev_ecc_corr   = res_single;
   assign ev_ecc_uncorr = res_double;
 
 endmodule
