@@ -4,7 +4,7 @@ TTI_TESTS := basic accept tim validity inject window mfas_jump
 
 TESTS += test-tti
 
-test-tti: $(addprefix test-tti-,$(TTI_TESTS)) test-tti-basic-frame408
+test-tti: $(addprefix test-tti-,$(TTI_TESTS)) test-tti-basic-frame408 test-tti-macro
 
 # the RAM starts from random values, as the macros do at power-up
 test-tti-%:
@@ -13,6 +13,11 @@ test-tti-%:
 # frames at the spacing of the datapath, 408 cycles
 test-tti-basic-frame408:
 	$(call kd_sim,dv/tti/tb_tti.f,tb_tti,2,+TEST=basic +PERIOD=408 $(call kd_rand_init,2,kd_tti),$(BUILD)/tti/basic_frame408.log)
+
+# the tables on three macro models
+test-tti-macro:
+	$(call kd_sim,dv/tti/tb_tti_macro.f,tb_tti,3,+TEST=inject $(call kd_rand_init,3,kd_tti),$(BUILD)/tti/inject_macro.log)
+	$(call kd_sim,dv/tti/tb_tti_macro.f,tb_tti,4,+TEST=accept $(call kd_rand_init,4,kd_tti),$(BUILD)/tti/accept_macro.log)
 
 # the unit alone through synthesis lint: no latch, loop, undriven or multiply driven net
 TESTS += test-tti-elab
