@@ -97,8 +97,7 @@ module kd_tti_sva #(
   else $error("window done without a command");
 
   a_win_done_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) win_cmd |=> !win_done [* 0: WINDOW_LIMIT] ##1
-                   win_done)
+  assert property (@(posedge clk) disable iff (!rst_n) win_cmd |-> ##[1:WINDOW_LIMIT+1] win_done)
   else $error("window command not done within %0d cycles", WINDOW_LIMIT);
 
 endmodule
