@@ -36,6 +36,21 @@
   localparam logic [11:0] REG_TX_CTR0_LO = 12'h1E0;
   localparam logic [11:0] REG_RX_FLOOR0_LO = 12'h1F0;
   localparam logic [11:0] REG_BANK_LAST = 12'h1FC;
+  localparam logic [11:0] REG_TCM_CTRL1 = 12'h200;
+  localparam logic [11:0] REG_TTI_WDATA = 12'h224;
+  localparam logic [11:0] REG_TTI_RDATA = 12'h228;
+  localparam logic [11:0] REG_TTI_STATUS = 12'h22C;
+  localparam logic [11:0] REG_TCM_STATUS1 = 12'h230;
+  localparam logic [11:0] REG_TCM_STATUS6 = 12'h244;
+  localparam logic [11:0] REG_DM_RESULT1 = 12'h250;
+  localparam logic [11:0] REG_DM_RESULT6 = 12'h264;
+  localparam logic [11:0] REG_TTI_ALARM = 12'h270;
+  localparam logic [11:0] REG_TTI_IRQ_EN = 12'h274;
+  localparam logic [11:0] REG_TCM_IRQ_EN = 12'h278;
+  localparam logic [11:0] REG_TCM_ALARM1 = 12'h280;
+  localparam logic [11:0] REG_TCM_ALARM6 = 12'h294;
+  localparam logic [11:0] REG_TCM_CNT_FIRST = 12'h300;
+  localparam logic [11:0] REG_TCM_CNT_LAST = 12'h334;
 
   // reset values and implemented bits
   localparam logic [31:0] RESET_ID = 32'h4B44_4F54;
@@ -45,7 +60,7 @@
   localparam logic [31:0] RESET_MISMATCH_LIMIT = 32'h0000_0003;
   localparam logic [31:0] MASK_CTRL = 32'h0000_017F;
   localparam logic [31:0] MASK_MISMATCH_LIMIT = 32'h0000_000F;
-  localparam logic [31:0] MASK_IRQ_EN = 32'h0FFF_FFFF;
+  localparam logic [31:0] MASK_IRQ_EN = 32'h1FFF_FFFF;
 
   // STATUS
   localparam logic [31:0] STAT_LANE_ALIGN = 32'h1 << 0;
@@ -110,6 +125,14 @@
     if (addr >= REG_CNT_FIRST && addr <= REG_CNT_LAST) return REG_BANK;
     if (addr >= REG_PRBS_FIRST && addr <= REG_PRBS_LAST) return REG_BANK;
     if (addr >= REG_TX_CTR0_LO && addr <= REG_BANK_LAST) return REG_BANK;
+    // TCM and trail trace registers, whose own checks are left to the TCM tests
+    if (addr >= REG_TCM_CTRL1 && addr <= REG_TTI_WDATA) return REG_RW;
+    if (addr >= REG_TTI_RDATA && addr <= REG_TCM_STATUS6) return REG_RO;
+    if (addr >= REG_DM_RESULT1 && addr <= REG_DM_RESULT6) return REG_RO;
+    if (addr == REG_TTI_ALARM) return REG_W1C;
+    if (addr == REG_TTI_IRQ_EN || addr == REG_TCM_IRQ_EN) return REG_RW;
+    if (addr >= REG_TCM_ALARM1 && addr <= REG_TCM_ALARM6) return REG_W1C;
+    if (addr >= REG_TCM_CNT_FIRST && addr <= REG_TCM_CNT_LAST) return REG_BANK;
     return REG_NONE;
   endfunction
 
@@ -640,7 +663,7 @@
     logic [31:0] refused_commands[11] = '{
         32'h0, 32'h3, 32'h5, 32'h6, 32'h9, 32'hA, 32'hC, 32'hF, 32'h300, 32'hFFFF_FFF0, 32'hFFFF_FFFF
     };
-    logic [31:0] refused_injections[3] = '{32'h0, 32'h800, 32'hFFFF_F800};
+    logic [31:0] refused_injections[3] = '{32'h0, 32'h8_0000, 32'hFFF8_0000};
     bit err;
 
     // KEY_STAGED bit by bit after a partial-strobe write, and no key reads back
@@ -695,7 +718,7 @@
     await_idle(is_a, "an injection of four bits");
 
     // reserved bits are ignored: a snapshot with them all set
-    command(is_a, 32'hFFFF_FC01, "a snapshot with reserved bits set");
+    command(is_a, 32'hFFFF_8801, "a snapshot with reserved bits set");
     command(is_a, 32'h0000_0301, "a snapshot with the key fields set");
     expect_staging(is_a, 8'hFF, load_value, "after two snapshots");
 
@@ -963,7 +986,7 @@
     command(1, COMMAND_SNAPSHOT_CLEAR, "a clearing snapshot before the injections");
 
     // single error with the reserved bits of INJECT set
-    reg_write(1, REG_INJECT, INJ_STX_SINGLE | 32'hFFFF_F800);
+    reg_write(1, REG_INJECT, INJ_STX_SINGLE | 32'hFFF8_0000);
     await_idle(1, "the single error injection");
     for (int i = 0; i < 200 && !alarm[24]; i++) reg_read(1, REG_ALARM, alarm);
     regs_check(alarm[24] && !alarm[25], $sformatf("A: ALARM %08h after a single error injection",
