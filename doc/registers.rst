@@ -1059,6 +1059,8 @@ its time is set by the command crossing, as for any other command.
      - ``TIM``
      - Bit ``24 + n`` set while layer ``n`` declares TIM
 
+``TTI_STATUS.TIM`` and ``TTI_ALARM.TIM`` show the trail trace unit's result for every layer, whatever
+the level's ``RX_MODE``, while ``TCM_STATUSk.TIM`` shows it only for a level in monitor or sink mode.
 After a datapath reset ``TX_VALID`` and ``EXP_VALID`` read zero, which is the request to reload the
 tables. For example, to send an SM trace, write each byte ``b`` (0 to 63) with ``TTI_ADDR`` = ``b``,
 ``TTI_WDATA`` = the byte and ``CMD`` = 0x00000010, waiting for ``CMD_BUSY`` to clear each time, and
