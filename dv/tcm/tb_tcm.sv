@@ -940,8 +940,10 @@ module tb_tcm;
   // frame and aligned, with faults on words 102 of the listed transmit frames
   int line_delay = 0;
   int line_fault_frame = -1;
-  int line_dm_level = 0;  // a far end that sends its own DMti on this level, new every frame
+  // a far end that sends its own DMti on this level, new every frame or held
+  int line_dm_level = 0;
   bit line_dm_value = 0;
+  bit line_dm_hold = 0;
   typedef struct {
     bit valid;
     logic [319:0] data;
@@ -959,7 +961,7 @@ module tb_tcm;
         in.sb[SB_INF] = 1;
         in.sb[SB_INM] = 1;
         if (line_dm_level != 0 && in.sb[SB_WIDX+:9] == 9'd102) begin
-          line_dm_value = !line_dm_value;
+          if (!line_dm_hold) line_dm_value = !line_dm_value;
           in.data[dm_data_bit(line_dm_level)] = line_dm_value;
         end
         in.sb[SB_LALIGN] = !(line_fault_frame >= 0 && in.sb[SB_MFAS+:8] == 8'(line_fault_frame) &&
@@ -1189,6 +1191,25 @@ module tb_tcm;
     line_q.delete();
     run_frames(6);
     line_dm_level = 0;
+
+    // A far end that already sends the new value gives no candidate. One frame with the old value
+    // then makes the next frame with the new one the candidate.
+    cfg_dm_mode[1:0] = DM_ORIGINATE;
+    line_delay = 60;
+    line_q.delete();
+    line_dm_level = 2;
+    line_dm_hold  = 1;
+    line_dm_value = !d_value[2];
+    run_frames(3);
+    hook(frame_no, 202, "start2");
+    run_frames(8);
+    check(st_dm_running[1] && d_running[2] && d_run[2] == 0,
+          "TCM2 measurement took the held value");
+    line_dm_value = !d_value[2];
+    run_frames(1);
+    line_dm_level = 0;
+    run_frames(6);
+    check(st_dm_done[1] && d_done[2], "TCM2 measurement not done after the old value");
   endtask
 
   // time limit: only the words a measurement counts, nothing received
