@@ -18,6 +18,8 @@ module kd_fv_mgt_cmd #(
     input wire [ 3:0] key_status
 );
 
+  `include "kd_regs.vh"
+
   (* gclk *)wire formal_clk;
 
   // Each clock toggles at least every second step, so the two periods stay within a factor of two.
@@ -87,7 +89,24 @@ module kd_fv_mgt_cmd #(
   wire [255:0] key_ld_key;
   wire [ 63:0] key_ld_ctr;
   wire         zeroize;
-  wire [ 10:0] inj;
+  wire  [ 18:0] inj;
+  wire          dm_start;
+  wire          win_wr;
+  wire          win_rd;
+  wire          win_validate;
+  wire          win_invalidate;
+  wire          win_any = win_wr || win_rd || win_validate || win_invalidate;
+
+  // the trail trace window answers in the cycle after each access
+  reg           win_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_done <= 1'b0;
+    end else begin
+      win_done <= win_any;
+    end
+  end
   wire [ 31:0] prdata;
   wire         pready;
   wire         pslverr;
@@ -125,6 +144,15 @@ module kd_fv_mgt_cmd #(
       .cfg_lom_set        (),
       .cfg_lom_clr        (),
       .cfg_mismatch_limit (),
+      .cfg_tcm_tx_mode    (),
+      .cfg_tcm_rx_mode    (),
+      .cfg_tcm_dm_mode    (),
+      .cfg_tcm_ais_en     (),
+      .cfg_tcm_bdi_en     (),
+      .cfg_tcm_tim_act    (),
+      .cfg_sm_tim_act     (),
+      .cfg_pm_tim_act     (),
+      .cfg_tim_mode       (),
       .key_ld_tx          (key_ld_tx),
       .key_ld_rx          (key_ld_rx),
       .key_ld_slot        (key_ld_slot),
@@ -142,6 +170,23 @@ module kd_fv_mgt_cmd #(
       .inj_stx_ecc_double (inj[8]),
       .inj_srx_ecc_single (inj[9]),
       .inj_srx_ecc_double (inj[10]),
+      .inj_tti_ecc_single (inj[11]),
+      .inj_tti_ecc_double (inj[12]),
+      .inj_tcm_bip        (inj[18:13]),
+      .dm_start           (dm_start),
+      .dm_level           (),
+      .win_wr             (win_wr),
+      .win_rd             (win_rd),
+      .win_validate       (win_validate),
+      .win_invalidate     (win_invalidate),
+      .win_table          (),
+      .win_layer          (),
+      .win_byte           (),
+      .win_wdata          (),
+      .win_done           (win_done),
+      .win_rdata          (8'd0),
+      .win_rvalid         (1'b0),
+      .win_runcorr        (1'b0),
       .st_lane_lock       (20'd0),
       .st_lane_align      (1'b0),
       .st_oof             (1'b0),
@@ -165,6 +210,22 @@ module kd_fv_mgt_cmd #(
       .val_tx_ctr1        (64'd0),
       .val_rx_floor0      (64'd0),
       .val_rx_floor1      (64'd0),
+      .st_tcm_ltc         (6'd0),
+      .st_tcm_ais         (6'd0),
+      .st_tcm_lck         (6'd0),
+      .st_tcm_oci         (6'd0),
+      .st_tcm_iae         (6'd0),
+      .st_tcm_biae        (6'd0),
+      .st_tcm_bdi         (6'd0),
+      .st_tcm_tsf         (6'd0),
+      .st_dm_running      (6'd0),
+      .st_dm_done         (6'd0),
+      .st_dm_failed       (6'd0),
+      .val_dm_result      (96'd0),
+      .st_tti_tim         (8'd0),
+      .st_tti_tx_valid    (7'd0),
+      .st_tti_exp_valid   (8'd0),
+      .st_tti_rx_valid    (8'd0),
       .ev_fec_corr        (8'd0),
       .ev_fec_uncorr      (4'd0),
       .ev_sm_bip          (4'd0),
@@ -191,13 +252,30 @@ module kd_fv_mgt_cmd #(
       .ev_stx_ecc_uncorr  (1'b0),
       .ev_srx_ecc_corr    (1'b0),
       .ev_srx_ecc_uncorr  (1'b0),
-      .ev_prbs_err        (100'd0)
+      .ev_prbs_err        (100'd0),
+      .ev_tcm_bip         (24'd0),
+      .ev_tcm_bei         (24'd0),
+      .ev_dm_done         (6'd0),
+      .ev_dm_failed       (6'd0),
+      .ev_tti_ecc_corr    (1'b0),
+      .ev_tti_ecc_uncorr  (1'b0)
   );
 
   // commands as issued in pclk and pulses as seen at clk edges
-  wire [15:0] cmd_vec = {u_mgt.mgt_cmd_inj, u_mgt.mgt_cmd_op};
-  wire [15:0] pulse_vec = {
-    inj, zeroize, key_ld_rx, key_ld_tx, u_mgt.mgt_snap_clear, u_mgt.mgt_snap
+  localparam VEC_W = KD_INJ_W + KD_OP_W;
+  wire [VEC_W-1:0] cmd_vec = {u_mgt.mgt_cmd_inj, u_mgt.mgt_cmd_op};
+  wire [VEC_W-1:0] pulse_vec = {
+    inj,
+    dm_start,
+    win_invalidate,
+    win_validate,
+    win_rd,
+    win_wr,
+    zeroize,
+    key_ld_rx,
+    key_ld_tx,
+    u_mgt.mgt_snap_clear,
+    u_mgt.mgt_snap
   };
 
   reg clk_p = 1'b0;
@@ -210,11 +288,11 @@ module kd_fv_mgt_cmd #(
 
   wire        clk_edge = clk && !clk_p;
   wire        issue = u_mgt.mgt_cmd_req_p && !cmd_req_p;
-  wire        pulse = clk_edge && (pulse_vec != 16'd0);
+  wire        pulse = clk_edge && (pulse_vec != {VEC_W{1'b0}});
 
   // the command in flight
   reg         owed_q = 1'b0;
-  reg  [15:0] expect_q = 16'd0;
+  reg  [VEC_W-1:0] expect_q = {VEC_W{1'b0}};
   reg  [ 7:0] owed_cycles_q = 8'd0;
 
   // a command with no reset since it was issued
@@ -251,14 +329,14 @@ module kd_fv_mgt_cmd #(
   end
 
   always @(posedge formal_clk) begin
-    a_issue_nonzero : assert property (DELIVERY_ONLY || !issue || cmd_vec != 16'd0);
+    a_issue_nonzero : assert property (DELIVERY_ONLY || !issue || cmd_vec != {VEC_W{1'b0}});
     a_no_spurious : assert property (DELIVERY_ONLY || !pulse || owed_q);
     a_pulse_matches : assert property (DELIVERY_ONLY || !pulse || pulse_vec == expect_q);
     a_one_outstanding : assert property (MID_RESETS || !issue || !owed_q);
     a_delivered : assert property (MID_RESETS || owed_cycles_q <= DELIVER_CYCLES);
     a_delivered_after_reset : assert property (clean_cycles_q <= DELIVER_CYCLES);
     c_pulse : cover property (pulse);
-    c_second : cover property (issue && expect_q != 16'd0);
+    c_second : cover property (issue && expect_q != {VEC_W{1'b0}});
   end
 
 endmodule

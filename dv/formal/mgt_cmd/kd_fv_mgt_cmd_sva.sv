@@ -1,20 +1,27 @@
 // Command crossing properties as concurrent assertions
 module kd_fv_mgt_cmd_sva #(
-    parameter DELIVER_CYCLES = 4
+    parameter DELIVER_CYCLES = 4,
+    parameter OP_W = 10,
+    parameter INJ_W = 19
 ) (
     input logic       clk,
     input logic       rst_n,
     input logic       pclk,
     input logic       presetn,
     input logic       cmd_req,
-    input logic [4:0] cmd_op,
-    input logic [10:0] cmd_inj,
+    input logic [OP_W-1:0] cmd_op,
+    input logic [INJ_W-1:0] cmd_inj,
     input logic       snap,
     input logic       snap_clear,
     input logic       key_ld_tx,
     input logic       key_ld_rx,
     input logic       zeroize,
-    input logic [10:0] inj
+    input logic       dm_start,
+    input logic       win_wr,
+    input logic       win_rd,
+    input logic       win_validate,
+    input logic       win_invalidate,
+    input logic [INJ_W-1:0] inj
 );
 
   // After a reset in mid-handshake a command can be dropped, so the checks that every command
@@ -25,14 +32,27 @@ module kd_fv_mgt_cmd_sva #(
     mid_resets = $test$plusargs("MID_RESETS");
   end
 
-  wire  [15:0] cmd_vec = {cmd_inj, cmd_op};
-  wire  [15:0] pulse_vec = {inj, zeroize, key_ld_rx, key_ld_tx, snap_clear, snap};
-  wire         pulse = pulse_vec != 16'd0;
+  localparam VEC_W = INJ_W + OP_W;
+  wire  [VEC_W-1:0] cmd_vec = {cmd_inj, cmd_op};
+  wire  [VEC_W-1:0] pulse_vec = {
+    inj,
+    dm_start,
+    win_invalidate,
+    win_validate,
+    win_rd,
+    win_wr,
+    zeroize,
+    key_ld_rx,
+    key_ld_tx,
+    snap_clear,
+    snap
+  };
+  wire pulse = pulse_vec != {VEC_W{1'b0}};
 
   // the command in flight, set in pclk and cleared in clk
   logic        cmd_req_p = 1'b0;
   logic        owed = 1'b0;
-  logic [15:0] expected = 16'd0;
+  logic [VEC_W-1:0] expected = {VEC_W{1'b0}};
 
   always @(posedge pclk) begin
     cmd_req_p <= cmd_req;
@@ -64,7 +84,7 @@ module kd_fv_mgt_cmd_sva #(
   end
 
   a_issue_nonzero :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(cmd_req) |-> cmd_vec != 16'd0);
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(cmd_req) |-> cmd_vec != {VEC_W{1'b0}});
 
   a_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) pulse |-> owed);
@@ -85,7 +105,10 @@ module kd_fv_mgt_cmd_sva #(
 
 endmodule
 
-bind kd_mgt kd_fv_mgt_cmd_sva u_fv_sva (
+bind kd_mgt kd_fv_mgt_cmd_sva #(
+    .OP_W (KD_OP_W),
+    .INJ_W(KD_INJ_W)
+) u_fv_sva (
     .clk(clk),
     .rst_n(rst_n),
     .pclk(pclk),
@@ -98,7 +121,15 @@ bind kd_mgt kd_fv_mgt_cmd_sva u_fv_sva (
     .key_ld_tx(key_ld_tx),
     .key_ld_rx(key_ld_rx),
     .zeroize(zeroize),
+    .dm_start(dm_start),
+    .win_wr(win_wr),
+    .win_rd(win_rd),
+    .win_validate(win_validate),
+    .win_invalidate(win_invalidate),
     .inj({
+      inj_tcm_bip,
+      inj_tti_ecc_double,
+      inj_tti_ecc_single,
       inj_srx_ecc_double,
       inj_srx_ecc_single,
       inj_stx_ecc_double,

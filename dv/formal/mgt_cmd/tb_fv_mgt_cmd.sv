@@ -31,7 +31,24 @@ module tb_fv_mgt_cmd;
   wire  [255:0] key_ld_key;
   wire  [ 63:0] key_ld_ctr;
   wire          zeroize;
-  wire  [ 10:0] inj;
+  wire  [ 18:0] inj;
+  wire          dm_start;
+  wire          win_wr;
+  wire          win_rd;
+  wire          win_validate;
+  wire          win_invalidate;
+  wire          win_any = win_wr || win_rd || win_validate || win_invalidate;
+
+  // the trail trace window answers in the cycle after each access
+  reg           win_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_done <= 1'b0;
+    end else begin
+      win_done <= win_any;
+    end
+  end
   wire  [ 31:0] prdata;
   wire          pready;
   wire          pslverr;
@@ -68,6 +85,15 @@ module tb_fv_mgt_cmd;
       .cfg_lom_set        (),
       .cfg_lom_clr        (),
       .cfg_mismatch_limit (),
+      .cfg_tcm_tx_mode    (),
+      .cfg_tcm_rx_mode    (),
+      .cfg_tcm_dm_mode    (),
+      .cfg_tcm_ais_en     (),
+      .cfg_tcm_bdi_en     (),
+      .cfg_tcm_tim_act    (),
+      .cfg_sm_tim_act     (),
+      .cfg_pm_tim_act     (),
+      .cfg_tim_mode       (),
       .key_ld_tx          (key_ld_tx),
       .key_ld_rx          (key_ld_rx),
       .key_ld_slot        (key_ld_slot),
@@ -85,6 +111,23 @@ module tb_fv_mgt_cmd;
       .inj_stx_ecc_double (inj[8]),
       .inj_srx_ecc_single (inj[9]),
       .inj_srx_ecc_double (inj[10]),
+      .inj_tti_ecc_single (inj[11]),
+      .inj_tti_ecc_double (inj[12]),
+      .inj_tcm_bip        (inj[18:13]),
+      .dm_start           (dm_start),
+      .dm_level           (),
+      .win_wr             (win_wr),
+      .win_rd             (win_rd),
+      .win_validate       (win_validate),
+      .win_invalidate     (win_invalidate),
+      .win_table          (),
+      .win_layer          (),
+      .win_byte           (),
+      .win_wdata          (),
+      .win_done           (win_done),
+      .win_rdata          (8'd0),
+      .win_rvalid         (1'b0),
+      .win_runcorr        (1'b0),
       .st_lane_lock       (20'd0),
       .st_lane_align      (1'b0),
       .st_oof             (1'b0),
@@ -108,6 +151,22 @@ module tb_fv_mgt_cmd;
       .val_tx_ctr1        (64'd0),
       .val_rx_floor0      (64'd0),
       .val_rx_floor1      (64'd0),
+      .st_tcm_ltc         (6'd0),
+      .st_tcm_ais         (6'd0),
+      .st_tcm_lck         (6'd0),
+      .st_tcm_oci         (6'd0),
+      .st_tcm_iae         (6'd0),
+      .st_tcm_biae        (6'd0),
+      .st_tcm_bdi         (6'd0),
+      .st_tcm_tsf         (6'd0),
+      .st_dm_running      (6'd0),
+      .st_dm_done         (6'd0),
+      .st_dm_failed       (6'd0),
+      .val_dm_result      (96'd0),
+      .st_tti_tim         (8'd0),
+      .st_tti_tx_valid    (7'd0),
+      .st_tti_exp_valid   (8'd0),
+      .st_tti_rx_valid    (8'd0),
       .ev_fec_corr        (8'd0),
       .ev_fec_uncorr      (4'd0),
       .ev_sm_bip          (4'd0),
@@ -134,7 +193,13 @@ module tb_fv_mgt_cmd;
       .ev_stx_ecc_uncorr  (1'b0),
       .ev_srx_ecc_corr    (1'b0),
       .ev_srx_ecc_uncorr  (1'b0),
-      .ev_prbs_err        (100'd0)
+      .ev_prbs_err        (100'd0),
+      .ev_tcm_bip         (24'd0),
+      .ev_tcm_bei         (24'd0),
+      .ev_dm_done         (6'd0),
+      .ev_dm_failed       (6'd0),
+      .ev_tti_ecc_corr    (1'b0),
+      .ev_tti_ecc_uncorr  (1'b0)
   );
 
   initial begin
@@ -152,7 +217,8 @@ module tb_fv_mgt_cmd;
   end
 
   always @(posedge clk) begin
-    if (rst_n && (key_ld_tx || key_ld_rx || zeroize || inj != 11'd0 || u_mgt.mgt_snap ||
+    if (rst_n && (key_ld_tx || key_ld_rx || zeroize || inj != 19'd0 || dm_start || win_any ||
+                  u_mgt.mgt_snap ||
                   u_mgt.mgt_snap_clear)) begin
       pulses <= pulses + 1;
     end
@@ -203,7 +269,7 @@ module tb_fv_mgt_cmd;
     repeat (8) @(posedge pclk);
     for (int i = 0; i < writes; i++) begin
       key_status <= 4'($urandom);
-      data = 32'd1 << $urandom_range(3);
+      data = 32'd1 << $urandom_range(7);
       data[KD_CMD_KEY_DIR] = 1'($urandom);
       data[KD_CMD_KEY_SLOT] = 1'($urandom);
       if ($urandom_range(9) == 0) begin
