@@ -1071,6 +1071,7 @@ module tb_tcm;
     add_fault(35, 0, 0);
     add_fault(38, 0, 2);
     add_fault(42, 50, 5);  // word 102 missing, 204 present
+    add_fault(46, 250, 5);  // a realignment after word 204, the frame still qualifies
 
     // transmit breaks
     b_frame.push_back(10);

@@ -1,8 +1,7 @@
 // Delay measurement of one TCM level. A start inverts the originated DMti bit from the next word
-// 102 that enters the transmit stage, and from that frame on the level counts the later words 102
-// that leave it. Each received word 102 takes the count of its cycle, and the count of the first
-// received frame with the new value after a qualified frame with the old one becomes the result
-// once three qualified frames in a row have carried the new value. The received DMti of every
+// 102 that enters the transmit stage, and the level then counts the later words 102 that leave it.
+// The count taken by the first received frame with the new value after one with the old value
+// becomes the result once three qualified frames in a row carry the new value. The DMti of every
 // qualified frame is also kept for loopback.
 module kd_tcm_dm (
     clk,

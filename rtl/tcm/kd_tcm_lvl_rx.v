@@ -1,8 +1,7 @@
-// Receive side of one TCM level, for monitor and sink modes. Each qualified frame that was both
-// received and applied in one of these modes updates the BIP-8 check, the far-end counts, STAT
-// acceptance and the BIAE and BDI integration. A sink's trail signal fail drives its actions and,
-// with its BIP-8 result, the paired source's BEI and BDI. A transparent level holds every state at
-// its reset value.
+// Receive side of one TCM level. Each qualified frame received and applied in monitor or sink
+// mode updates the BIP-8 check, the far-end counts, STAT acceptance and the BIAE and BDI
+// integration, while a transparent level holds every state at its reset value. A sink's trail
+// signal fail drives its actions and, with its BIP-8 result, the paired source's BEI and BDI.
 module kd_tcm_lvl_rx (
     clk,
     rst_n,

@@ -1,10 +1,8 @@
 // Receive stage of the TCM levels. Words pass in two cycles, with the fields of the sunk levels
-// replaced by zeros. On the way we hold the trail trace byte of word 0 and the TCM bytes of words
-// 102 and 204, and the next word 0 decides whether the frame qualifies: all four words in order,
-// in frame and multiframe, lane-aligned and without a break, both words 0 with the FAS. Each
-// decision is handed on as one frame record, two cycles after that word 0, with the modes the
-// frame was received in. The decision itself, a cycle earlier, serves the DMti bits, which the
-// record already holds then.
+// replaced by zeros. We hold the bytes of words 0, 102 and 204, and the next word 0 qualifies the
+// frame when all four words came in order, in frame and multiframe, lane-aligned and without a
+// break, both words 0 with the FAS. The decision goes to the DMti logic a cycle after that word 0,
+// and as a frame record with the frame's modes to the levels a cycle later.
 module kd_tcm_rx (
     clk,
     rst_n,
@@ -111,7 +109,6 @@ module kd_tcm_rx (
   reg word_a_f;
   reg word_b_f;
   reg good_f;
-  reg break_f;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,19 +116,15 @@ module kd_tcm_rx (
       word_a_f <= 1'b0;
       word_b_f <= 1'b0;
       good_f   <= 1'b0;
-      break_f  <= 1'b0;
     end else begin
       word0_f  <= word0;
       word_a_f <= word_a;
       word_b_f <= word_b;
       good_f   <= word_good && (!word0 || fas_ok);
-      break_f  <= in_valid && in_sb[KD_SB_BREAK];
     end
   end
 
   // qualification: words 0, 102 and 204 and the next word 0, in that order, all good
-  // We also drop a frame that holds a realignment on any other word, because the words after it
-  // belong to another frame.
   reg [1:0] chain_q;
   reg chain_ok_q;
   wire decide = word0_f && (chain_q != CHAIN_NONE);
@@ -150,8 +143,6 @@ module kd_tcm_rx (
     end else if (word_b_f) begin
       chain_q    <= CHAIN_WORD_B;
       chain_ok_q <= chain_ok_q && good_f && (chain_q == CHAIN_WORD_A);
-    end else if (break_f) begin
-      chain_ok_q <= 1'b0;
     end
   end
 
