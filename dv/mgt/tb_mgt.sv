@@ -818,6 +818,7 @@ module tb_mgt;
   } win_op_t;
   win_op_t win_ops[$];
   int win_delay_max = 4;
+  int win_delay_min = 0;
   logic [9:0] win_answer;
   int dm_starts = 0;
   logic [2:0] dm_start_level;
@@ -839,7 +840,7 @@ module tb_mgt;
         o.byte_sel = win_byte;
         o.wdata = win_wdata;
         win_ops.push_back(o);
-        delay = $urandom_range(0, win_delay_max);
+        delay = $urandom_range(win_delay_min, win_delay_max);
         repeat (delay) @(posedge clk);
         #0.1;
         win_answer = $urandom();
@@ -940,6 +941,31 @@ module tb_mgt;
     window_cmd(CMD_TTI_READ | CMD_TTI_WRITE, 1, "two window bits");
     window_cmd(CMD_TTI_READ | CMD_SNAPSHOT, 1, "window and snapshot bits");
     check_all_regs("after the window");
+
+    // A management reset during a slow read drops its result and TTI_RDATA returns to zero. A read
+    // written as soon as the block is idle again waits for the orphaned access and then runs.
+    win_delay_min = 120;
+    win_delay_max = 150;
+    wr_cfg(R_TTI_ADDR, 32'h0000_0203);
+    wr(R_CMD, CMD_TTI_READ);
+    repeat (3) @(posedge pclk);
+    #3.1;
+    presetn_ext = 1'b0;
+    repeat (4) @(posedge pclk);
+    model_mg_reset();
+    release_mg_reset();
+    repeat (2) @(posedge pclk);
+    rd_check(R_TTI_RDATA, 0);
+    win_delay_min = 0;
+    win_delay_max = 4;
+    wait_idle("read across a management reset");
+    rd_check(R_TTI_RDATA, 0);
+    // the datapath keeps the configuration it had
+    check_cfg("after a management reset during a read");
+    check(win_done === 1'b0 && win_ops.size() > 0, "orphaned access already answered");
+    wr_cfg(R_TTI_ADDR, 32'h0000_1004);
+    window_cmd(CMD_TTI_READ, 0, "read behind an orphaned access");
+    check_all_regs("after a management reset during a read");
   endtask
 
   // delay measurement start: only a level in originate mode that is not measuring

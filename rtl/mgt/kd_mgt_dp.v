@@ -138,15 +138,20 @@ module kd_mgt_dp (
   input wire win_rvalid;
   input wire win_runcorr;
 
-  // the source may be in reset, so a request is taken only while it is up
-  // a window command is acknowledged only once the window has answered
+  // A window command is acknowledged only once the window has answered. An access whose request
+  // was withdrawn by a management reset is still waited out, but its answer acknowledges nothing,
+  // so a command that arrives meanwhile is taken after it and not lost.
   reg win_wait_q;
+  reg win_owner_q;
   reg win_rd_q;
+
+  // the source may be in reset, so a request is taken only while it is up
   wire cfg_take = cfg_req && !cfg_ack && mg_up;
   wire cmd_take = cmd_req && !cmd_ack && !win_wait_q && mg_up;
   wire win_take = cmd_take && (cmd_op[KD_OP_TTI_WRITE] || cmd_op[KD_OP_TTI_READ] ||
                                cmd_op[KD_OP_TTI_VALIDATE] || cmd_op[KD_OP_TTI_INVALIDATE]);
   wire win_end = win_wait_q && win_done;
+  wire win_busy = win_wait_q && !(win_done && win_owner_q);
 
   wire [8:0] ctrl = cfg_xfer[KD_XFER_CTRL+:9];
 
@@ -243,7 +248,7 @@ module kd_mgt_dp (
       win_validate   <= 1'b0;
       win_invalidate <= 1'b0;
     end else begin
-      cmd_ack        <= cmd_req && !win_take && !(win_wait_q && !win_done);
+      cmd_ack        <= cmd_req && !win_take && !win_busy;
       op_s1          <= cmd_take ? cmd_op : {KD_OP_W{1'b0}};
       inj_s1         <= cmd_take ? cmd_inj : {KD_INJ_W{1'b0}};
       snap           <= op_s1[KD_OP_SNAP];
@@ -263,9 +268,10 @@ module kd_mgt_dp (
   // window and start fields, held from the take until the next command
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arg_q      <= {KD_ARG_W{1'b0}};
-      win_wait_q <= 1'b0;
-      cmd_rdata  <= {(KD_TTI_RDATA_UNCORR + 1) {1'b0}};
+      arg_q       <= {KD_ARG_W{1'b0}};
+      win_wait_q  <= 1'b0;
+      win_owner_q <= 1'b0;
+      cmd_rdata   <= {(KD_TTI_RDATA_UNCORR + 1) {1'b0}};
     end else begin
       if (cmd_take) begin
         arg_q <= cmd_arg;
@@ -274,6 +280,11 @@ module kd_mgt_dp (
         win_wait_q <= 1'b1;
       end else if (win_done) begin
         win_wait_q <= 1'b0;
+      end
+      if (win_take) begin
+        win_owner_q <= 1'b1;
+      end else if (!cmd_req) begin
+        win_owner_q <= 1'b0;
       end
       if (win_end && win_rd_q) begin
         cmd_rdata <= {win_runcorr, win_rvalid, win_rdata};
