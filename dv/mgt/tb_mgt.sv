@@ -822,6 +822,8 @@ module tb_mgt;
   logic [9:0] win_answer;
   int dm_starts = 0;
   logic [2:0] dm_start_level;
+  // the level sets DM_RUNNING in the cycle after it takes a start, as the TCM unit does
+  bit dm_runs = 0;
 
   initial begin
     forever begin
@@ -829,6 +831,7 @@ module tb_mgt;
       if (rst_n && dm_start) begin
         dm_starts++;
         dm_start_level = dm_level;
+        if (dm_runs && dm_level >= 1 && dm_level <= LEVELS) tcm_st[dm_level-1][9] <= 1'b1;
       end
       if (rst_n && (win_wr || win_rd || win_validate || win_invalidate)) begin
         win_op_t o;
@@ -1004,6 +1007,14 @@ module tb_mgt;
     tcm_st[3][9] = 1'b0;
     repeat (4) @(posedge pclk);
     start_cmd(4, 0, "start after the measurement ended");
+
+    // once CMD_BUSY has cleared, the level already shows the measurement it took
+    dm_runs = 1;
+    start_cmd(6, 0, "start of level 6");
+    start_cmd(6, 1, "second start of level 6");
+    dm_runs = 0;
+    tcm_st[5][9] = 1'b0;
+    repeat (4) @(posedge pclk);
 
     // a start behind a mode change waits until the change has reached the datapath
     wr_cfg(R_TCM_CTRL1, 32'h0000_0020);
