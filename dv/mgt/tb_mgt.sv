@@ -818,9 +818,12 @@ module tb_mgt;
   } win_op_t;
   win_op_t win_ops[$];
   int win_delay_max = 4;
+  int win_delay_min = 0;
   logic [9:0] win_answer;
   int dm_starts = 0;
   logic [2:0] dm_start_level;
+  // the level sets DM_RUNNING in the cycle after it takes a start, as the TCM unit does
+  bit dm_runs = 0;
 
   initial begin
     forever begin
@@ -828,6 +831,7 @@ module tb_mgt;
       if (rst_n && dm_start) begin
         dm_starts++;
         dm_start_level = dm_level;
+        if (dm_runs && dm_level >= 1 && dm_level <= LEVELS) tcm_st[dm_level-1][9] <= 1'b1;
       end
       if (rst_n && (win_wr || win_rd || win_validate || win_invalidate)) begin
         win_op_t o;
@@ -839,7 +843,7 @@ module tb_mgt;
         o.byte_sel = win_byte;
         o.wdata = win_wdata;
         win_ops.push_back(o);
-        delay = $urandom_range(0, win_delay_max);
+        delay = $urandom_range(win_delay_min, win_delay_max);
         repeat (delay) @(posedge clk);
         #0.1;
         win_answer = $urandom();
@@ -940,6 +944,31 @@ module tb_mgt;
     window_cmd(CMD_TTI_READ | CMD_TTI_WRITE, 1, "two window bits");
     window_cmd(CMD_TTI_READ | CMD_SNAPSHOT, 1, "window and snapshot bits");
     check_all_regs("after the window");
+
+    // A management reset during a slow read drops its result and TTI_RDATA returns to zero. A read
+    // written as soon as the block is idle again waits for the orphaned access and then runs.
+    win_delay_min = 120;
+    win_delay_max = 150;
+    wr_cfg(R_TTI_ADDR, 32'h0000_0203);
+    wr(R_CMD, CMD_TTI_READ);
+    repeat (3) @(posedge pclk);
+    #3.1;
+    presetn_ext = 1'b0;
+    repeat (4) @(posedge pclk);
+    model_mg_reset();
+    release_mg_reset();
+    repeat (2) @(posedge pclk);
+    rd_check(R_TTI_RDATA, 0);
+    win_delay_min = 0;
+    win_delay_max = 4;
+    wait_idle("read across a management reset");
+    rd_check(R_TTI_RDATA, 0);
+    // the datapath keeps the configuration it had
+    check_cfg("after a management reset during a read");
+    check(win_done === 1'b0 && win_ops.size() > 0, "orphaned access already answered");
+    wr_cfg(R_TTI_ADDR, 32'h0000_1004);
+    window_cmd(CMD_TTI_READ, 0, "read behind an orphaned access");
+    check_all_regs("after a management reset during a read");
   endtask
 
   // delay measurement start: only a level in originate mode that is not measuring
@@ -978,6 +1007,14 @@ module tb_mgt;
     tcm_st[3][9] = 1'b0;
     repeat (4) @(posedge pclk);
     start_cmd(4, 0, "start after the measurement ended");
+
+    // once CMD_BUSY has cleared, the level already shows the measurement it took
+    dm_runs = 1;
+    start_cmd(6, 0, "start of level 6");
+    start_cmd(6, 1, "second start of level 6");
+    dm_runs = 0;
+    tcm_st[5][9] = 1'b0;
+    repeat (4) @(posedge pclk);
 
     // a start behind a mode change waits until the change has reached the datapath
     wr_cfg(R_TCM_CTRL1, 32'h0000_0020);
