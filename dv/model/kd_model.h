@@ -253,4 +253,115 @@ void kd_lanes_from_frame(const uint8_t frame[KD_M_FRAME_BYTES], int n,
 int kd_frame_from_lanes(const uint16_t lanes[KD_M_LANE_WORDS * KD_M_LANES],
                         uint8_t frame[KD_M_FRAME_BYTES]);
 
+/* ---------------------------------------------------------------------------
+ * TCM levels and trail trace, one model per instance
+ *
+ * Levels are numbered k = 1..6 and trail trace layers 0 SM, 1 PM, 2..7
+ * TCM1..TCM6. kd_tx_attach_tcm and kd_rx_attach_tcm make the frame models call
+ * kd_tcm_tx_frame ahead of the FEC and kd_tcm_rx_frame after the SM check, so
+ * one TCM model serves the transmit and receive side of its instance, and a
+ * level's source takes BEI and BDI from the receive level of the same number.
+ * Both can also be called alone on a frame in line order (OA2 in byte 5).
+ *
+ * Source, in every frame: TTI byte MFAS[5:0] of the layer's transmit table (00
+ * while not valid, SM too), BIP-8 of frame i in frame i + 2 (inverted once after
+ * kd_tcm_inject_bip), BEI = violations of the paired level's latest qualified
+ * frame, or BIAE while it accepts IAE, BDI while it is a sink with TSF and
+ * BDI_EN, and STAT 001, or 010 for 16 frames from a transmit break that comes
+ * before the level fields of its frame (from the next frame otherwise).
+ *
+ * Sink and monitor, on qualified frames only (kd_tcm_rx_skip marks the next
+ * frame unqualified, kd_tcm_rx_loss holds LOF, LOM or lane alignment loss):
+ * BIP-8 violations counted unless the BIP history crosses an unqualified frame
+ * or LTC, AIS, LCK or OCI is accepted; far-end BEI 1-8 counted unless BIAE is
+ * declared; BIAE after 3 frames of 1011 (and cleared after 3 without); BDI after
+ * 5 equal frames; STAT after 3 equal frames. A sink zeroes its three bytes
+ * toward the client. A level that starts checking starts from STAT 001.
+ *
+ * Delay measurement: DMti is bit k of the PM&TCM byte (DMt1 in the MSB). Pass
+ * leaves the client's bit, loopback sends the raw bit of the latest qualified
+ * received frame, originate sends the level's own value, which a start inverts.
+ * The result is the number of transmitted frames from the first one with the
+ * new value up to the first received frame with it, reported once the value has
+ * held for 3 qualified frames. An unqualified frame or 65535 frames fail it.
+ *
+ * Trail trace: a layer's trace is accepted after 3 identical 64-byte
+ * multiframes of qualified frames in MFAS order, and TIM compares the accepted
+ * SAPI (bytes 0-15), DAPI (16-31) or both with the expected table at every
+ * multiframe that keeps the trace accepted, when that table is valid.
+ * ------------------------------------------------------------------------- */
+#define KD_TCM_LEVELS 6
+#define KD_TTI_LAYERS 8
+#define KD_TCM_MAX 32
+
+#define KD_TCM_TRANSPARENT 0
+#define KD_TCM_SOURCE 1
+#define KD_TCM_MONITOR 1
+#define KD_TCM_SINK 2
+#define KD_DM_PASS 0
+#define KD_DM_LOOPBACK 1
+#define KD_DM_ORIGINATE 2
+
+#define KD_STAT_LTC 0
+#define KD_STAT_IN_USE 1
+#define KD_STAT_IAE 2
+#define KD_STAT_LCK 5
+#define KD_STAT_OCI 6
+#define KD_STAT_AIS 7
+#define KD_BIAE 11
+
+#define KD_TCM_PERSIST 3
+#define KD_BDI_PERSIST 5
+#define KD_TCM_IAE_FRAMES 16
+#define KD_TTI_ACCEPT 3
+#define KD_TCM_DM_LIMIT 65535
+
+#define KD_TTI_TX 0
+#define KD_TTI_EXPECTED 1
+#define KD_TTI_ACCEPTED 2
+
+/* kd_tcm_status bits, in the order of the level status register */
+#define KD_TCM_ST_LTC 0
+#define KD_TCM_ST_AIS 1
+#define KD_TCM_ST_LCK 2
+#define KD_TCM_ST_OCI 3
+#define KD_TCM_ST_IAE 4
+#define KD_TCM_ST_BIAE 5
+#define KD_TCM_ST_BDI 6
+#define KD_TCM_ST_TIM 7
+#define KD_TCM_ST_TSF 8
+#define KD_TCM_ST_DM_RUNNING 9
+#define KD_TCM_ST_DM_DONE 10
+#define KD_TCM_ST_DM_FAILED 11
+
+#define KD_TCM_COUNT_BIP 0
+#define KD_TCM_COUNT_BEI 1
+
+int kd_tcm_new(void);
+void kd_tcm_reset(int handle);
+void kd_tcm_config(int handle, int k, int tx_mode, int rx_mode, int dm_mode, int ais_en,
+                   int bdi_en, int tim_act, int tim_mode);
+void kd_tcm_layer_config(int handle, int layer, int tim_act, int tim_mode);
+void kd_tcm_tti_write(int handle, int table, int layer, int byte, int value);
+void kd_tcm_tti_validate(int handle, int table, int layer, int valid);
+int kd_tcm_tti_read(int handle, int table, int layer, int byte);
+void kd_tcm_inject_bip(int handle, int k);
+int kd_tcm_dm_start(int handle, int k);
+int kd_tcm_dm_result(int handle, int k);
+void kd_tcm_rx_loss(int handle, int on);
+void kd_tcm_rx_skip(int handle);
+int kd_tcm_status(int handle, int k);
+long kd_tcm_count(int handle, int k, int which);
+int kd_tcm_tti_status(int handle, int layer);
+int kd_tcm_ais_request(int handle);
+int kd_tcm_expected_violations(int injections);
+void kd_tcm_tx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES], int break_word);
+int kd_tcm_rx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES]);
+int kd_tcm_field_pos(int k);
+int kd_tti_pos(int layer);
+
+/* with a TCM model attached (handle -1 detaches), the frame models run it too */
+void kd_tx_attach_tcm(int tx_handle, int tcm_handle);
+void kd_rx_attach_tcm(int rx_handle, int tcm_handle);
+
 #endif

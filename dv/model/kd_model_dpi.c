@@ -208,3 +208,110 @@ int kd_m_frame_from_lanes(const svOpenArrayHandle lanes, const svOpenArrayHandle
                                                         "kd_m_frame_from_lanes lanes"),
                                BYTES(frame, KD_M_FRAME_BYTES, "kd_m_frame_from_lanes frame"));
 }
+
+/* TCM and trail trace, scalar arguments only, so every build takes them as they are */
+int kd_m_tcm_new(void)
+{
+    return kd_tcm_new();
+}
+
+void kd_m_tcm_reset(int handle)
+{
+    kd_tcm_reset(handle);
+}
+
+void kd_m_tcm_config(int handle, int k, int tx_mode, int rx_mode, int dm_mode, int ais_en,
+                     int bdi_en, int tim_act, int tim_mode)
+{
+    kd_tcm_config(handle, k, tx_mode, rx_mode, dm_mode, ais_en, bdi_en, tim_act, tim_mode);
+}
+
+void kd_m_tcm_layer_config(int handle, int layer, int tim_act, int tim_mode)
+{
+    kd_tcm_layer_config(handle, layer, tim_act, tim_mode);
+}
+
+void kd_m_tcm_tti_write(int handle, int table, int layer, int byte, int value)
+{
+    kd_tcm_tti_write(handle, table, layer, byte, value);
+}
+
+void kd_m_tcm_tti_validate(int handle, int table, int layer, int valid)
+{
+    kd_tcm_tti_validate(handle, table, layer, valid);
+}
+
+int kd_m_tcm_tti_read(int handle, int table, int layer, int byte)
+{
+    return kd_tcm_tti_read(handle, table, layer, byte);
+}
+
+void kd_m_tcm_inject_bip(int handle, int k)
+{
+    kd_tcm_inject_bip(handle, k);
+}
+
+int kd_m_tcm_dm_start(int handle, int k)
+{
+    return kd_tcm_dm_start(handle, k);
+}
+
+int kd_m_tcm_dm_result(int handle, int k)
+{
+    return kd_tcm_dm_result(handle, k);
+}
+
+void kd_m_tcm_rx_loss(int handle, int on)
+{
+    kd_tcm_rx_loss(handle, on);
+}
+
+void kd_m_tcm_rx_skip(int handle)
+{
+    kd_tcm_rx_skip(handle);
+}
+
+int kd_m_tcm_status(int handle, int k)
+{
+    return kd_tcm_status(handle, k);
+}
+
+long long kd_m_tcm_count(int handle, int k, int which)
+{
+    return kd_tcm_count(handle, k, which);
+}
+
+int kd_m_tcm_tti_status(int handle, int layer)
+{
+    return kd_tcm_tti_status(handle, layer);
+}
+
+int kd_m_tcm_ais_request(int handle)
+{
+    return kd_tcm_ais_request(handle);
+}
+
+int kd_m_tcm_expected_violations(int injections)
+{
+    return kd_tcm_expected_violations(injections);
+}
+
+int kd_m_tcm_field_pos(int k)
+{
+    return kd_tcm_field_pos(k);
+}
+
+int kd_m_tti_pos(int layer)
+{
+    return kd_tti_pos(layer);
+}
+
+void kd_m_tx_attach_tcm(int tx_handle, int tcm_handle)
+{
+    kd_tx_attach_tcm(tx_handle, tcm_handle);
+}
+
+void kd_m_rx_attach_tcm(int rx_handle, int tcm_handle)
+{
+    kd_rx_attach_tcm(rx_handle, tcm_handle);
+}

@@ -154,8 +154,12 @@ struct kd_tx {
     uint64_t frames;
 };
 
-#define KD_MAX_INST 8
+#define KD_MAX_INST 16
 static struct kd_tx *tx_inst[KD_MAX_INST];
+
+/* attached TCM models, plus one, so that zero means none */
+static int tx_tcm[KD_MAX_INST];
+static int rx_tcm[KD_MAX_INST];
 
 static struct kd_tx *tx_get(int handle)
 {
@@ -188,6 +192,12 @@ void kd_tx_reset(int handle)
     memset(tx, 0, sizeof *tx);
     tx->smf_plain = plain;
     tx->smf_cipher = cipher;
+}
+
+void kd_tx_attach_tcm(int tx_handle, int tcm_handle)
+{
+    tx_get(tx_handle);
+    tx_tcm[tx_handle] = tcm_handle + 1;
 }
 
 void kd_tx_config(int handle, int secure, uint32_t aid)
@@ -354,6 +364,10 @@ int kd_tx_frame(int handle, const uint8_t client[KD_M_FRAME_BYTES], int sm_bei, 
     tx->bip_history[1] = bip;
     tx->frames++;
 
+    /* level sources see the frame as it leaves the SM stage */
+    if (tx_tcm[handle] > 0)
+        kd_tcm_tx_frame(tx_tcm[handle] - 1, frame, (flags & KD_TX_BREAK) ? ais_from : -1);
+
     /* FEC, then scrambling */
     for (int r = 0; r < KD_M_ROWS; r++)
         kd_rs_encode_row(frame + r * ROW);
@@ -466,6 +480,12 @@ void kd_rx_reset(int handle)
     rx->next_reason = KD_VERDICT_NONE;
     rx->current_reason = KD_VERDICT_NONE;
     rx->wait_reason = KD_VERDICT_NONE;
+}
+
+void kd_rx_attach_tcm(int rx_handle, int tcm_handle)
+{
+    rx_get(rx_handle);
+    rx_tcm[rx_handle] = tcm_handle + 1;
 }
 
 void kd_rx_config(int handle, int secure, uint32_t aid, int ais_on_fail, int mismatch_limit,
@@ -696,6 +716,13 @@ int kd_rx_frame(int handle, const uint8_t line[KD_M_FRAME_BYTES], uint8_t client
     info[KD_RX_SM_BEI] = bei_count(frame[AT(0, SM_STAT_COL)]);
     info[KD_RX_SM_BDI] = (frame[AT(0, SM_STAT_COL)] >> 3) & 1;
 
+    /* sinks and monitors ahead of the security layer, which they leave alone */
+    int tcm_ais = 0;
+    if (rx_tcm[handle] > 0) {
+        kd_tcm_rx_frame(rx_tcm[handle] - 1, frame);
+        tcm_ais = kd_tcm_ais_request(rx_tcm[handle] - 1);
+    }
+
     /* multiframe flywheel */
     uint8_t mfas = frame[MFAS_BYTE];
     int realigned = 0;
@@ -777,6 +804,10 @@ int kd_rx_frame(int handle, const uint8_t line[KD_M_FRAME_BYTES], uint8_t client
 
     /* a verdict in frame 1 changes the client from frame 2 on */
     if (rx->secure && rx->ais_on_fail && (ais_before || !rx->current_on)) {
+        fill_odu(frame, AIS_BYTE, 0);
+        info[KD_RX_AIS] = 1;
+    }
+    if (tcm_ais) {
         fill_odu(frame, AIS_BYTE, 0);
         info[KD_RX_AIS] = 1;
     }

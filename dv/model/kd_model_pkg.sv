@@ -34,6 +34,123 @@ package kd_model_pkg;
   localparam int KD_RX_PM_STAT = 13;
   localparam int KD_RX_INFO_LEN = 16;
 
+  // TCM levels (k = 1..6) and trail trace layers (0 SM, 1 PM, 2..7 TCM1..TCM6)
+  localparam int KD_TCM_LEVELS = 6;
+  localparam int KD_TTI_LAYERS = 8;
+  localparam int KD_TCM_SOURCE = 1;
+  localparam int KD_TCM_MONITOR = 1;
+  localparam int KD_TCM_SINK = 2;
+  localparam int KD_DM_PASS = 0;
+  localparam int KD_DM_LOOPBACK = 1;
+  localparam int KD_DM_ORIGINATE = 2;
+  localparam int KD_STAT_LTC = 0;
+  localparam int KD_STAT_IN_USE = 1;
+  localparam int KD_STAT_IAE = 2;
+  localparam int KD_STAT_LCK = 5;
+  localparam int KD_STAT_OCI = 6;
+  localparam int KD_STAT_AIS = 7;
+  localparam int KD_BIAE = 11;
+  localparam int KD_TCM_IAE_FRAMES = 16;
+  localparam int KD_TTI_TX = 0;
+  localparam int KD_TTI_EXPECTED = 1;
+  localparam int KD_TTI_ACCEPTED = 2;
+  localparam int KD_TCM_ST_LTC = 0;
+  localparam int KD_TCM_ST_AIS = 1;
+  localparam int KD_TCM_ST_LCK = 2;
+  localparam int KD_TCM_ST_OCI = 3;
+  localparam int KD_TCM_ST_IAE = 4;
+  localparam int KD_TCM_ST_BIAE = 5;
+  localparam int KD_TCM_ST_BDI = 6;
+  localparam int KD_TCM_ST_TIM = 7;
+  localparam int KD_TCM_ST_TSF = 8;
+  localparam int KD_TCM_ST_DM_RUNNING = 9;
+  localparam int KD_TCM_ST_DM_DONE = 10;
+  localparam int KD_TCM_ST_DM_FAILED = 11;
+  localparam int KD_TCM_COUNT_BIP = 0;
+  localparam int KD_TCM_COUNT_BEI = 1;
+
+  // TCM model: scalar arguments only, so both kinds of build import them as they are
+  import "DPI-C" function int kd_m_tcm_new();
+  import "DPI-C" function void kd_m_tcm_reset(input int handle);
+  import "DPI-C" function void kd_m_tcm_config(
+    input int handle,
+    input int k,
+    input int tx_mode,
+    input int rx_mode,
+    input int dm_mode,
+    input int ais_en,
+    input int bdi_en,
+    input int tim_act,
+    input int tim_mode
+  );
+  import "DPI-C" function void kd_m_tcm_layer_config(
+    input int handle,
+    input int layer,
+    input int tim_act,
+    input int tim_mode
+  );
+  import "DPI-C" function void kd_m_tcm_tti_write(
+    input int handle,
+    input int tti_table,
+    input int layer,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void kd_m_tcm_tti_validate(
+    input int handle,
+    input int tti_table,
+    input int layer,
+    input int valid
+  );
+  import "DPI-C" function int kd_m_tcm_tti_read(
+    input int handle,
+    input int tti_table,
+    input int layer,
+    input int index
+  );
+  import "DPI-C" function void kd_m_tcm_inject_bip(
+    input int handle,
+    input int k
+  );
+  import "DPI-C" function int kd_m_tcm_dm_start(
+    input int handle,
+    input int k
+  );
+  import "DPI-C" function int kd_m_tcm_dm_result(
+    input int handle,
+    input int k
+  );
+  import "DPI-C" function void kd_m_tcm_rx_loss(
+    input int handle,
+    input int on
+  );
+  import "DPI-C" function void kd_m_tcm_rx_skip(input int handle);
+  import "DPI-C" function int kd_m_tcm_status(
+    input int handle,
+    input int k
+  );
+  import "DPI-C" function longint kd_m_tcm_count(
+    input int handle,
+    input int k,
+    input int which
+  );
+  import "DPI-C" function int kd_m_tcm_tti_status(
+    input int handle,
+    input int layer
+  );
+  import "DPI-C" function int kd_m_tcm_ais_request(input int handle);
+  import "DPI-C" function int kd_m_tcm_expected_violations(input int injections);
+  import "DPI-C" function int kd_m_tcm_field_pos(input int k);
+  import "DPI-C" function int kd_m_tti_pos(input int layer);
+  import "DPI-C" function void kd_m_tx_attach_tcm(
+    input int tx_handle,
+    input int tcm_handle
+  );
+  import "DPI-C" function void kd_m_rx_attach_tcm(
+    input int rx_handle,
+    input int tcm_handle
+  );
+
   // Builds that define KD_DPI_FIXED get the same functions with fixed-size
   // arrays underneath, because Verilator rejects open arrays in an import.
 `ifdef KD_DPI_FIXED

@@ -389,6 +389,496 @@ static void soh_bytes(const uint8_t *frame, uint8_t *out)
         out[j] = frame[soh[j]];
 }
 
+/* TCM levels and trail trace */
+
+#define TCM_FIELD(f, k) ((f) + kd_tcm_field_pos(k))
+
+/* client frame with every TCM field in use (STAT 001), BEI 0 and random TTI and BIP */
+static void make_tcm_client(uint8_t *frame, uint8_t mfas, uint8_t *pm_hist)
+{
+    make_client(frame, mfas, pm_hist);
+    for (int k = 1; k <= KD_TCM_LEVELS; k++)
+        TCM_FIELD(frame, k)[2] = 0x01;
+}
+
+/* one instance: transmit and receive frame models sharing one TCM model */
+struct tcm_end {
+    int tx;
+    int rx;
+    int tcm;
+    uint8_t mfas;
+    uint8_t pm_hist[2];
+    uint8_t client[KD_M_FRAME_BYTES];
+    uint8_t otu[KD_M_FRAME_BYTES];
+    uint8_t line[KD_M_FRAME_BYTES];
+    uint8_t out[KD_M_FRAME_BYTES];
+    int info[KD_RX_INFO_LEN];
+};
+
+static void tcm_end_init(struct tcm_end *end, uint8_t mfas)
+{
+    end->tx = kd_tx_new();
+    end->rx = kd_rx_new();
+    end->tcm = kd_tcm_new();
+    kd_tx_attach_tcm(end->tx, end->tcm);
+    kd_rx_attach_tcm(end->rx, end->tcm);
+    end->mfas = mfas;
+    end->pm_hist[0] = end->pm_hist[1] = 0;
+}
+
+static void tcm_end_free(struct tcm_end *end)
+{
+    kd_tx_attach_tcm(end->tx, -1);
+    kd_rx_attach_tcm(end->rx, -1);
+}
+
+/* client bytes a frame of the link may change before they go out */
+typedef void (*tcm_edit)(uint8_t *client, int frame);
+
+/* one frame each way, A's transmitter to B's receiver and back */
+static void tcm_link_frame(struct tcm_end *a, struct tcm_end *b, int frame, tcm_edit edit_a,
+                           tcm_edit edit_b)
+{
+    make_tcm_client(a->client, a->mfas++, a->pm_hist);
+    make_tcm_client(b->client, b->mfas++, b->pm_hist);
+    if (edit_a)
+        edit_a(a->client, frame);
+    if (edit_b)
+        edit_b(b->client, frame);
+    kd_tx_frame(a->tx, a->client, 0, 0, -1, a->otu, a->line);
+    kd_rx_frame(b->rx, a->line, b->out, b->info);
+    kd_tx_frame(b->tx, b->client, 0, 0, -1, b->otu, b->line);
+    kd_rx_frame(a->rx, b->line, a->out, a->info);
+}
+
+static int client_stat = -1;
+static int client_stat_level = 4;
+static int client_stat_frames = 0;
+
+/* A's client writes STAT into a transparent level for a number of frames */
+static void edit_stat(uint8_t *client, int frame)
+{
+    (void)frame;
+    if (client_stat >= 0 && client_stat_frames > 0) {
+        TCM_FIELD(client, client_stat_level)[2] = (uint8_t)client_stat;
+        client_stat_frames--;
+    }
+}
+
+static void test_tcm_source(void)
+{
+    static uint8_t client[KD_M_FRAME_BYTES], otu[KD_M_FRAME_BYTES];
+    uint8_t pm_hist[2] = {0, 0};
+    int tx = kd_tx_new();
+    int tcm = kd_tcm_new();
+    kd_tx_attach_tcm(tx, tcm);
+
+    /* TCM1 and TCM3 sourced with TCM1's trace valid, the rest transparent */
+    kd_tcm_config(tcm, 1, KD_TCM_SOURCE, 0, KD_DM_PASS, 0, 0, 0, 0);
+    kd_tcm_config(tcm, 3, KD_TCM_SOURCE, 0, KD_DM_PASS, 0, 0, 0, 0);
+    for (int i = 0; i < 64; i++) {
+        kd_tcm_tti_write(tcm, KD_TTI_TX, 2, i, 0x40 + i);
+        kd_tcm_tti_write(tcm, KD_TTI_TX, 4, i, 0x80 + i);
+        kd_tcm_tti_write(tcm, KD_TTI_TX, 0, i, 0xC0 + i);
+    }
+    kd_tcm_tti_validate(tcm, KD_TTI_TX, 2, 1);
+    kd_tcm_tti_validate(tcm, KD_TTI_TX, 0, 1);
+
+    for (int n = 0; n < 70; n++) {
+        uint8_t mfas = (uint8_t)(n + 200);
+        make_client(client, mfas, pm_hist);
+        if (n == 10)
+            kd_tcm_inject_bip(tcm, 3);
+        kd_tx_frame(tx, client, 0, 0, -1, otu, NULL);
+        uint8_t sm_bip = otu[8];
+        CHECK(otu[7] == 0xC0 + (mfas & 63), "frame %d SM TTI %02x", n, otu[7]);
+        CHECK(TCM_FIELD(otu, 1)[0] == 0x40 + (mfas & 63), "frame %d TCM1 TTI", n);
+        CHECK(TCM_FIELD(otu, 3)[0] == 0, "frame %d TCM3 TTI of a table not valid", n);
+        CHECK(TCM_FIELD(otu, 1)[1] == sm_bip, "frame %d TCM1 BIP-8 %02x, SM %02x", n,
+              TCM_FIELD(otu, 1)[1], sm_bip);
+        CHECK(TCM_FIELD(otu, 3)[1] == (uint8_t)(sm_bip ^ (n == 10 ? 0xFF : 0)),
+              "frame %d TCM3 BIP-8 %02x, SM %02x", n, TCM_FIELD(otu, 3)[1], sm_bip);
+        CHECK(TCM_FIELD(otu, 1)[2] == 0x01 && TCM_FIELD(otu, 3)[2] == 0x01,
+              "frame %d byte 3 %02x %02x", n, TCM_FIELD(otu, 1)[2], TCM_FIELD(otu, 3)[2]);
+        for (int k = 1; k <= KD_TCM_LEVELS; k++)
+            if (k != 1 && k != 3)
+                CHECK(!memcmp(TCM_FIELD(otu, k), TCM_FIELD(client, k), 3),
+                      "frame %d transparent TCM%d changed", n, k);
+        CHECK(otu[KD_M_ROW_BYTES + 2] == client[KD_M_ROW_BYTES + 2] &&
+                  otu[KD_M_ROW_BYTES + 3] == client[KD_M_ROW_BYTES + 3],
+              "PM&TCM or TCM ACT changed in pass mode");
+    }
+
+    /* a break: STAT 010 for 16 frames from the frame that carries it */
+    uint8_t mfas = (uint8_t)(200 + 70);
+    for (int n = 0; n < 24; n++, mfas++) {
+        if (n == 2)
+            mfas += 5;
+        make_client(client, mfas, pm_hist);
+        kd_tx_frame(tx, client, 0, 0, -1, otu, NULL);
+        int want = n >= 2 && n < 18 ? KD_STAT_IAE : KD_STAT_IN_USE;
+        CHECK((TCM_FIELD(otu, 1)[2] & 7) == want, "frame %d after the break STAT %d", n,
+              TCM_FIELD(otu, 1)[2] & 7);
+    }
+    kd_tx_attach_tcm(tx, -1);
+}
+
+static void test_tcm_link(void)
+{
+    static struct tcm_end a, b;
+    tcm_end_init(&a, 3);
+    tcm_end_init(&b, 130);
+
+    /* TCM1 A to B (sink), TCM2 B to A (sink), TCM3 both ways with monitors, TCM5 and
+     * TCM6 transparent, TCM4 transparent at A and sunk at B */
+    kd_tcm_config(a.tcm, 1, KD_TCM_SOURCE, KD_TCM_MONITOR, 0, 0, 0, 0, 0);
+    kd_tcm_config(b.tcm, 1, KD_TCM_SOURCE, KD_TCM_SINK, 0, 0, 0, 0, 0);
+    kd_tcm_config(a.tcm, 2, KD_TCM_SOURCE, KD_TCM_SINK, 0, 0, 0, 0, 0);
+    kd_tcm_config(b.tcm, 2, KD_TCM_SOURCE, KD_TCM_MONITOR, 0, 0, 0, 0, 0);
+    kd_tcm_config(a.tcm, 3, KD_TCM_SOURCE, KD_TCM_MONITOR, 0, 0, 0, 0, 0);
+    kd_tcm_config(b.tcm, 3, KD_TCM_SOURCE, KD_TCM_MONITOR, 0, 0, 0, 0, 0);
+    kd_tcm_config(b.tcm, 4, 0, KD_TCM_SINK, 0, 1, 1, 0, 0);
+    kd_tcm_config(a.tcm, 4, 0, KD_TCM_MONITOR, 0, 0, 0, 0, 0);
+
+    for (int n = 0; n < 24; n++) {
+        tcm_link_frame(&a, &b, n, NULL, NULL);
+        for (int k = 1; k <= KD_TCM_LEVELS; k++) {
+            const uint8_t *want = k == 1 || k == 4 ? (const uint8_t *)"\0\0" : TCM_FIELD(a.otu, k);
+            CHECK(!memcmp(TCM_FIELD(b.out, k), want, 3), "frame %d TCM%d at B's client", n, k);
+        }
+        CHECK(!memcmp(TCM_FIELD(b.out, 5), TCM_FIELD(a.client, 5), 3) &&
+                  !memcmp(TCM_FIELD(b.out, 6), TCM_FIELD(a.client, 6), 3),
+              "frame %d transparent levels changed end to end", n);
+        CHECK(!memcmp(TCM_FIELD(a.out, 2), "\0\0", 3), "frame %d TCM2 not zeroed at A", n);
+        CHECK(b.info[KD_RX_AIS] == 0 && a.info[KD_RX_AIS] == 0, "frame %d ODU-AIS", n);
+    }
+    for (int k = 1; k <= KD_TCM_LEVELS; k++) {
+        if (k == 4)
+            continue;
+        CHECK(kd_tcm_count(a.tcm, k, KD_TCM_COUNT_BIP) == 0 &&
+                  kd_tcm_count(b.tcm, k, KD_TCM_COUNT_BIP) == 0 &&
+                  kd_tcm_count(a.tcm, k, KD_TCM_COUNT_BEI) == 0 &&
+                  kd_tcm_count(b.tcm, k, KD_TCM_COUNT_BEI) == 0,
+              "TCM%d counts on a clean link", k);
+        CHECK(kd_tcm_status(a.tcm, k) == 0 && kd_tcm_status(b.tcm, k) == 0,
+              "TCM%d status %03x %03x on a clean link", k, kd_tcm_status(a.tcm, k),
+              kd_tcm_status(b.tcm, k));
+    }
+
+    /* insertions: 8 violations each at the sink, and as many BEI back at the source */
+    int inserted[KD_TCM_LEVELS + 1] = {0};
+    for (int n = 0; n < 40; n++) {
+        if (n % 4 == 0 && n < 28) {
+            kd_tcm_inject_bip(a.tcm, 1);
+            inserted[1]++;
+        }
+        if (n % 5 == 1 && n < 28) {
+            kd_tcm_inject_bip(b.tcm, 2);
+            kd_tcm_inject_bip(b.tcm, 3);
+            inserted[2]++;
+        }
+        tcm_link_frame(&a, &b, n, NULL, NULL);
+    }
+    CHECK(kd_tcm_count(b.tcm, 1, KD_TCM_COUNT_BIP) == kd_tcm_expected_violations(inserted[1]),
+          "TCM1 near-end %ld for %d insertions", kd_tcm_count(b.tcm, 1, KD_TCM_COUNT_BIP),
+          inserted[1]);
+    CHECK(kd_tcm_count(a.tcm, 1, KD_TCM_COUNT_BEI) == 8L * inserted[1],
+          "TCM1 far-end %ld for %d insertions", kd_tcm_count(a.tcm, 1, KD_TCM_COUNT_BEI),
+          inserted[1]);
+    CHECK(kd_tcm_count(a.tcm, 2, KD_TCM_COUNT_BIP) == 8L * inserted[2] &&
+              kd_tcm_count(b.tcm, 2, KD_TCM_COUNT_BEI) == 8L * inserted[2],
+          "TCM2 counts %ld and %ld for %d insertions", kd_tcm_count(a.tcm, 2, KD_TCM_COUNT_BIP),
+          kd_tcm_count(b.tcm, 2, KD_TCM_COUNT_BEI), inserted[2]);
+    CHECK(kd_tcm_count(a.tcm, 3, KD_TCM_COUNT_BIP) == 8L * inserted[2] &&
+              kd_tcm_count(b.tcm, 3, KD_TCM_COUNT_BIP) == 0,
+          "TCM3 monitor counts %ld and %ld", kd_tcm_count(a.tcm, 3, KD_TCM_COUNT_BIP),
+          kd_tcm_count(b.tcm, 3, KD_TCM_COUNT_BIP));
+    CHECK(kd_tcm_count(b.tcm, 4, KD_TCM_COUNT_BIP) != 0,
+          "TCM4 sink counted nothing from a client that writes random BIP-8");
+
+    /* STAT from A's client on transparent TCM4, sunk at B with AIS and BDI enabled */
+    static const struct {
+        int stat;
+        int bit;
+    } defects[] = {
+        {KD_STAT_LTC, KD_TCM_ST_LTC}, {KD_STAT_LCK, KD_TCM_ST_LCK}, {KD_STAT_OCI, KD_TCM_ST_OCI},
+        {KD_STAT_AIS, KD_TCM_ST_AIS}, {KD_STAT_IAE, KD_TCM_ST_IAE},
+    };
+    for (int i = 0; i < 5; i++) {
+        int tsf = defects[i].stat != KD_STAT_IAE;
+
+        /* two frames are not enough */
+        client_stat = defects[i].stat;
+        client_stat_frames = 2;
+        for (int n = 0; n < 4; n++)
+            tcm_link_frame(&a, &b, n, edit_stat, NULL);
+        CHECK(kd_tcm_status(b.tcm, 4) == 0, "STAT %d accepted after two frames",
+              defects[i].stat);
+
+        client_stat_frames = 1000;
+        for (int n = 0; n < 2; n++)
+            tcm_link_frame(&a, &b, n, edit_stat, NULL);
+        CHECK(kd_tcm_status(b.tcm, 4) == 0, "STAT %d early", defects[i].stat);
+        tcm_link_frame(&a, &b, 2, edit_stat, NULL);
+        int want = 1 << defects[i].bit | tsf << KD_TCM_ST_TSF;
+        CHECK(kd_tcm_status(b.tcm, 4) == want, "STAT %d gives status %03x", defects[i].stat,
+              kd_tcm_status(b.tcm, 4));
+        CHECK(b.info[KD_RX_AIS] == tsf, "STAT %d ODU-AIS %d", defects[i].stat, b.info[KD_RX_AIS]);
+        for (int n = 0; n < 6; n++)
+            tcm_link_frame(&a, &b, n, edit_stat, NULL);
+        CHECK(((kd_tcm_status(a.tcm, 4) >> KD_TCM_ST_BDI) & 1) == 0,
+              "BDI at A from a transparent source");
+        CHECK((TCM_FIELD(b.otu, 4)[2] & 8) == 0, "B's TCM4 sends BDI while transparent");
+
+        client_stat_frames = 0;
+        for (int n = 0; n < 3; n++)
+            tcm_link_frame(&a, &b, n, edit_stat, NULL);
+        CHECK(kd_tcm_status(b.tcm, 4) == 0, "STAT %d not cleared by 001", defects[i].stat);
+        CHECK(b.info[KD_RX_AIS] == 0, "ODU-AIS after the clear");
+    }
+
+    /* BDI back over TCM1 when B's sink meets LTC; BIAE back when it meets IAE */
+    kd_tcm_config(b.tcm, 1, KD_TCM_SOURCE, KD_TCM_SINK, 0, 0, 1, 0, 0);
+    kd_tcm_config(a.tcm, 1, 0, KD_TCM_MONITOR, 0, 0, 0, 0, 0);
+    client_stat_level = 1;
+    client_stat = KD_STAT_LTC;
+    client_stat_frames = 1000;
+    for (int n = 0; n < 3; n++)
+        tcm_link_frame(&a, &b, n, edit_stat, NULL);
+    CHECK(kd_tcm_status(b.tcm, 1) == (1 << KD_TCM_ST_LTC | 1 << KD_TCM_ST_TSF),
+          "B TCM1 status %03x with LTC", kd_tcm_status(b.tcm, 1));
+    CHECK(b.info[KD_RX_AIS] == 0, "ODU-AIS without AIS_EN");
+    /* B sends BDI from the frame in which it accepts LTC, so A has one already */
+    CHECK((TCM_FIELD(b.otu, 1)[2] & 0x0F) == 0x09, "B TCM1 byte 3 %02x", TCM_FIELD(b.otu, 1)[2]);
+    for (int n = 0; n < 4; n++) {
+        CHECK((kd_tcm_status(a.tcm, 1) >> KD_TCM_ST_BDI & 1) == 0, "BDI at A after %d frames",
+              n + 1);
+        tcm_link_frame(&a, &b, n, edit_stat, NULL);
+        CHECK(TCM_FIELD(b.otu, 1)[2] == 0x09, "B TCM1 byte 3 %02x", TCM_FIELD(b.otu, 1)[2]);
+    }
+    CHECK(kd_tcm_status(a.tcm, 1) == 1 << KD_TCM_ST_BDI, "A TCM1 status %03x after 5 BDI frames",
+          kd_tcm_status(a.tcm, 1));
+    long bip_before = kd_tcm_count(b.tcm, 1, KD_TCM_COUNT_BIP);
+    kd_tcm_inject_bip(a.tcm, 1);
+    kd_tcm_config(a.tcm, 1, KD_TCM_SOURCE, KD_TCM_MONITOR, 0, 0, 0, 0, 0);
+    tcm_link_frame(&a, &b, 0, edit_stat, NULL);
+    CHECK(kd_tcm_count(b.tcm, 1, KD_TCM_COUNT_BIP) == bip_before, "BIP counted during LTC");
+
+    client_stat_frames = 0;
+    for (int n = 0; n < 3; n++)
+        tcm_link_frame(&a, &b, n, NULL, NULL);
+    CHECK(kd_tcm_status(b.tcm, 1) == 0, "B TCM1 status %03x after LTC", kd_tcm_status(b.tcm, 1));
+
+    /* IAE from an MFAS jump at A's client, BIAE back from B */
+    long bei_before = kd_tcm_count(a.tcm, 1, KD_TCM_COUNT_BEI);
+    a.mfas = (uint8_t)(a.mfas + 5);
+    for (int n = 0; n < 3; n++) {
+        CHECK((kd_tcm_status(b.tcm, 1) >> KD_TCM_ST_IAE & 1) == 0, "IAE early");
+        tcm_link_frame(&a, &b, n, NULL, NULL);
+        CHECK((TCM_FIELD(a.otu, 1)[2] & 7) == KD_STAT_IAE, "A TCM1 STAT %d after the jump",
+              TCM_FIELD(a.otu, 1)[2] & 7);
+    }
+    CHECK(kd_tcm_status(b.tcm, 1) == 1 << KD_TCM_ST_IAE, "B TCM1 status %03x with IAE",
+          kd_tcm_status(b.tcm, 1));
+    CHECK(TCM_FIELD(b.otu, 1)[2] >> 4 == KD_BIAE, "B TCM1 BEI %x during IAE",
+          TCM_FIELD(b.otu, 1)[2] >> 4);
+    for (int n = 0; n < 2; n++) {
+        CHECK((kd_tcm_status(a.tcm, 1) >> KD_TCM_ST_BIAE & 1) == 0, "BIAE early");
+        tcm_link_frame(&a, &b, n, NULL, NULL);
+    }
+    CHECK(kd_tcm_status(a.tcm, 1) == 1 << KD_TCM_ST_BIAE, "A TCM1 status %03x with BIAE",
+          kd_tcm_status(a.tcm, 1));
+    for (int n = 0; n < 24; n++)
+        tcm_link_frame(&a, &b, n, NULL, NULL);
+    CHECK(kd_tcm_status(a.tcm, 1) == 0 && kd_tcm_status(b.tcm, 1) == 0,
+          "TCM1 status %03x %03x after IAE cleared", kd_tcm_status(a.tcm, 1),
+          kd_tcm_status(b.tcm, 1));
+    CHECK(kd_tcm_count(a.tcm, 1, KD_TCM_COUNT_BEI) == bei_before, "BIAE counted as errors");
+    CHECK(kd_tcm_count(b.tcm, 1, KD_TCM_COUNT_BIP) == bip_before, "BIP counted across IAE");
+
+    /* an unqualified frame freezes persistence, a loss is TSF */
+    client_stat_level = 4;
+    client_stat = KD_STAT_LCK;
+    client_stat_frames = 1000;
+    tcm_link_frame(&a, &b, 0, edit_stat, NULL);
+    tcm_link_frame(&a, &b, 1, edit_stat, NULL);
+    kd_tcm_rx_skip(b.tcm);
+    tcm_link_frame(&a, &b, 2, edit_stat, NULL);
+    CHECK(kd_tcm_status(b.tcm, 4) == 0, "an unqualified frame counted towards LCK");
+    tcm_link_frame(&a, &b, 3, edit_stat, NULL);
+    CHECK(kd_tcm_status(b.tcm, 4) == (1 << KD_TCM_ST_LCK | 1 << KD_TCM_ST_TSF),
+          "LCK not accepted across an unqualified frame");
+    client_stat_frames = 0;
+    for (int n = 0; n < 3; n++)
+        tcm_link_frame(&a, &b, n, edit_stat, NULL);
+    kd_tcm_rx_loss(b.tcm, 1);
+    tcm_link_frame(&a, &b, 0, NULL, NULL);
+    CHECK(kd_tcm_status(b.tcm, 1) == 1 << KD_TCM_ST_TSF &&
+              kd_tcm_status(b.tcm, 2) == 1 << KD_TCM_ST_TSF,
+          "loss of frame gives TSF alone (%03x %03x)", kd_tcm_status(b.tcm, 1),
+          kd_tcm_status(b.tcm, 2));
+    kd_tcm_rx_loss(b.tcm, 0);
+    for (int n = 0; n < 4; n++)
+        tcm_link_frame(&a, &b, n, NULL, NULL);
+    CHECK(kd_tcm_status(b.tcm, 1) == 0, "TSF after the loss ended");
+    CHECK(kd_tcm_count(b.tcm, 1, KD_TCM_COUNT_BIP) == bip_before, "BIP counted around the loss");
+
+    tcm_end_free(&a);
+    tcm_end_free(&b);
+}
+
+/* A originates, B loops back, with a line delay of some frames each way */
+static int tcm_delay_run(int delay, int *result)
+{
+    static uint8_t queue_ab[64][KD_M_FRAME_BYTES], queue_ba[64][KD_M_FRAME_BYTES];
+    static uint8_t fa[KD_M_FRAME_BYTES], fb[KD_M_FRAME_BYTES];
+    int a = kd_tcm_new(), b = kd_tcm_new();
+    kd_tcm_config(a, 5, 0, 0, KD_DM_ORIGINATE, 0, 0, 0, 0);
+    kd_tcm_config(b, 5, 0, 0, KD_DM_LOOPBACK, 0, 0, 0, 0);
+    memset(queue_ab, 0, sizeof queue_ab);
+    memset(queue_ba, 0, sizeof queue_ba);
+    int started = 0;
+    *result = -1;
+    for (int n = 0; n < 200; n++) {
+        memset(fa, 0, sizeof fa);
+        memset(fb, 0, sizeof fb);
+        fa[6] = fb[6] = (uint8_t)n;
+        if (n == 30)
+            started = kd_tcm_dm_start(a, 5);
+        if (n == 31)
+            CHECK(!kd_tcm_dm_start(a, 5), "a second start was taken");
+        kd_tcm_tx_frame(a, fa, -1);
+        kd_tcm_tx_frame(b, fb, -1);
+        memcpy(queue_ab[n % 64], fa, sizeof fa);
+        memcpy(queue_ba[n % 64], fb, sizeof fb);
+        if (n >= delay) {
+            kd_tcm_rx_frame(b, queue_ab[(n - delay) % 64]);
+            kd_tcm_rx_frame(a, queue_ba[(n - delay) % 64]);
+        }
+        if (*result < 0)
+            *result = kd_tcm_dm_result(a, 5);
+    }
+    int status = kd_tcm_status(a, 5);
+    return started && status == 1 << KD_TCM_ST_DM_DONE ? status : -status - 1;
+}
+
+static void test_tcm_delay(void)
+{
+    int base, result;
+    CHECK(tcm_delay_run(0, &base) >= 0 && base > 0, "no measurement at zero delay");
+    for (int delay = 1; delay <= 40; delay += 13) {
+        CHECK(tcm_delay_run(delay, &result) >= 0, "measurement at delay %d failed", delay);
+        CHECK(result == base + 2 * delay, "delay %d measured %d frames, %d at zero", delay,
+              result, base);
+    }
+
+    /* refused in pass mode, failed by an unqualified frame */
+    int a = kd_tcm_new();
+    static uint8_t frame[KD_M_FRAME_BYTES];
+    CHECK(!kd_tcm_dm_start(a, 2), "start taken in pass mode");
+    kd_tcm_config(a, 2, 0, 0, KD_DM_ORIGINATE, 0, 0, 0, 0);
+    CHECK(kd_tcm_dm_start(a, 2), "start refused");
+    memset(frame, 0, sizeof frame);
+    kd_tcm_tx_frame(a, frame, -1);
+    CHECK(frame[KD_M_ROW_BYTES + 2] == 0x40, "DMt2 not inverted (PM&TCM %02x)",
+          frame[KD_M_ROW_BYTES + 2]);
+    kd_tcm_rx_skip(a);
+    memset(frame, 0, sizeof frame);
+    kd_tcm_rx_frame(a, frame);
+    CHECK(kd_tcm_status(a, 2) == 1 << KD_TCM_ST_DM_FAILED && kd_tcm_dm_result(a, 2) < 0,
+          "status %03x after an unqualified frame", kd_tcm_status(a, 2));
+}
+
+/* trail trace acceptance after three identical multiframes, and TIM per mode */
+static void test_tti(void)
+{
+    static uint8_t frame[KD_M_FRAME_BYTES];
+    int a = kd_tcm_new(), b = kd_tcm_new();
+    uint8_t trace[64];
+    fill_random(trace, 64);
+    for (int i = 0; i < 64; i++)
+        kd_tcm_tti_write(a, KD_TTI_TX, 4, i, trace[i]);
+    kd_tcm_tti_validate(a, KD_TTI_TX, 4, 1);
+    kd_tcm_config(a, 3, KD_TCM_SOURCE, 0, 0, 0, 0, 0, 0);
+    kd_tcm_config(b, 3, 0, KD_TCM_SINK, 0, 0, 0, 1, 1);
+
+    /* expected SAPI right, DAPI wrong */
+    for (int i = 0; i < 32; i++)
+        kd_tcm_tti_write(b, KD_TTI_EXPECTED, 4, i, i < 16 ? trace[i] : trace[i] ^ 1);
+    kd_tcm_tti_validate(b, KD_TTI_EXPECTED, 4, 1);
+
+    /* start in mid-multiframe: the partial one does not count */
+    int n = 0;
+    int accepted_at = -1;
+    for (int mfas = 40; n < 64 * 5; n++, mfas++) {
+        memset(frame, 0, sizeof frame);
+        frame[6] = (uint8_t)mfas;
+        kd_tcm_tx_frame(a, frame, -1);
+        kd_tcm_rx_frame(b, frame);
+        if (accepted_at < 0 && (kd_tcm_tti_status(b, 4) & 1))
+            accepted_at = mfas;
+    }
+    /* MFAS 40 to 63 are dropped, then three whole multiframes */
+    CHECK(accepted_at == 255,
+          "accepted at MFAS %d", accepted_at);
+    for (int i = 0; i < 64; i++)
+        CHECK(kd_tcm_tti_read(b, KD_TTI_ACCEPTED, 4, i) == trace[i], "accepted byte %d", i);
+    CHECK(kd_tcm_tti_status(b, 4) == 1, "TIM in SAPI mode with the SAPI right");
+
+    /* DAPI mode: TIM at the next multiframe, with TIM_ACT a TSF */
+    kd_tcm_config(b, 3, 0, KD_TCM_SINK, 0, 0, 0, 1, 2);
+    for (int i = 0; i < 64; i++, n++) {
+        memset(frame, 0, sizeof frame);
+        frame[6] = (uint8_t)(n + 40);
+        kd_tcm_tx_frame(a, frame, -1);
+        kd_tcm_rx_frame(b, frame);
+    }
+    CHECK(kd_tcm_tti_status(b, 4) == 3, "no TIM in DAPI mode with the DAPI wrong");
+    CHECK(kd_tcm_status(b, 3) == (1 << KD_TCM_ST_TIM | 1 << KD_TCM_ST_TSF),
+          "TCM3 status %03x with TIM and TIM_ACT", kd_tcm_status(b, 3));
+    kd_tcm_config(b, 3, 0, KD_TCM_SINK, 0, 0, 0, 1, 0);
+    for (int i = 0; i < 64; i++, n++) {
+        memset(frame, 0, sizeof frame);
+        frame[6] = (uint8_t)(n + 40);
+        kd_tcm_tx_frame(a, frame, -1);
+        kd_tcm_rx_frame(b, frame);
+    }
+    CHECK(kd_tcm_tti_status(b, 4) == 1, "TIM with the compare off");
+
+    /* a changed trace is accepted again only after three multiframes */
+    trace[5] ^= 0x20;
+    kd_tcm_tti_write(a, KD_TTI_TX, 4, 5, trace[5]);
+    kd_tcm_config(b, 3, 0, KD_TCM_SINK, 0, 0, 0, 0, 1);
+    int changed_at = -1;
+    for (int i = 0; i < 64 * 4; i++, n++) {
+        memset(frame, 0, sizeof frame);
+        frame[6] = (uint8_t)(n + 40);
+        kd_tcm_tx_frame(a, frame, -1);
+        kd_tcm_rx_frame(b, frame);
+        if (changed_at < 0 && kd_tcm_tti_read(b, KD_TTI_ACCEPTED, 4, 5) == trace[5])
+            changed_at = i;
+    }
+    CHECK(changed_at == 24 + 3 * 64 - 1, "new trace accepted after %d frames", changed_at);
+    CHECK(kd_tcm_tti_status(b, 4) == 3, "no TIM in SAPI mode with byte 5 changed");
+
+    /* an unqualified frame restarts the count */
+    trace[5] ^= 0x20;
+    kd_tcm_tti_write(a, KD_TTI_TX, 4, 5, trace[5]);
+    changed_at = -1;
+    for (int i = 0; i < 64 * 6; i++, n++) {
+        memset(frame, 0, sizeof frame);
+        frame[6] = (uint8_t)(n + 40);
+        kd_tcm_tx_frame(a, frame, -1);
+        if (i == 100)
+            kd_tcm_rx_skip(b);
+        kd_tcm_rx_frame(b, frame);
+        if (changed_at < 0 && kd_tcm_tti_read(b, KD_TTI_ACCEPTED, 4, 5) == trace[5])
+            changed_at = i;
+    }
+    CHECK(changed_at == 152 + 3 * 64 - 1, "trace accepted after %d frames across an unqualified frame",
+          changed_at);
+}
+
 /* transmit rules */
 static void test_tx_rules(void)
 {
@@ -766,6 +1256,10 @@ int main(int argc, char **argv)
     test_link();
     test_tx_rules();
     test_assoc();
+    test_tcm_source();
+    test_tcm_link();
+    test_tcm_delay();
+    test_tti();
 
     if (argc == 3 && strcmp(argv[1], "--vectors") == 0)
         write_vectors(argv[2]);

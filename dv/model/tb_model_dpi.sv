@@ -24,6 +24,8 @@ module tb_model_dpi;
   int count;
   int tx;
   int rx;
+  int tcm_a;
+  int tcm_b;
 
   function automatic void from_hex(input string text, ref byte unsigned bytes[]);
     bytes = new[text.len() / 2];
@@ -144,6 +146,48 @@ module tb_model_dpi;
                 "rx frame: corrected %0d, BEI %0d", info[KD_RX_CORRECTED], info[KD_RX_SM_BEI]),
                 info[KD_RX_CORRECTED] == 0 && info[KD_RX_SM_BEI] == 3 && info[KD_RX_SM_BDI] == 1 &&
                 client[100] == frame[100] && client[9] == 0 && client[6] == frame[6]);
+
+    // TCM1 sourced with a trail trace and one insertion, sunk at the far receiver
+    tcm_a = kd_m_tcm_new();
+    tcm_b = kd_m_tcm_new();
+    kd_m_tcm_config(tcm_a, 1, KD_TCM_SOURCE, 0, KD_DM_PASS, 0, 0, 0, 0);
+    kd_m_tcm_config(tcm_b, 1, 0, KD_TCM_SINK, KD_DM_PASS, 1, 1, 0, 0);
+    kd_m_tcm_tti_write(tcm_a, KD_TTI_TX, 2, 6, 8'h5a);
+    kd_m_tcm_tti_validate(tcm_a, KD_TTI_TX, 2, 1);
+    expect_true("tcm table", kd_m_tcm_tti_read(tcm_a, KD_TTI_TX, 2, 6) == 8'h5a);
+    kd_m_tx_reset(tx);
+    kd_m_rx_reset(rx);
+    kd_m_tx_attach_tcm(tx, tcm_a);
+    kd_m_rx_attach_tcm(rx, tcm_b);
+    for (int n = 0; n < 8; n++) begin
+      foreach (frame[i]) frame[i] = byte'(i * 7 + n);
+      frame[6] = byte'(n);
+      if (n == 5) kd_m_tcm_inject_bip(tcm_a, 1);
+      void'(kd_m_tx_frame(tx, frame, 0, 0, -1, otu, line));
+      if (n == 6)
+        expect_true($sformatf("tcm source TTI %02x", otu[kd_m_tcm_field_pos(1)]),
+                    otu[kd_m_tcm_field_pos(1)] == 8'h5a && otu[kd_m_tti_pos(2)] == 8'h5a);
+      void'(kd_m_rx_frame(rx, line, client, info));
+      if (n == 6)
+        expect_true("tcm sink zeroes",
+                    client[kd_m_tcm_field_pos(1)] == 0 && client[kd_m_tcm_field_pos(1)+2] == 0);
+    end
+    expect_true($sformatf("tcm count %0d", kd_m_tcm_count(tcm_b, 1, KD_TCM_COUNT_BIP)),
+                kd_m_tcm_count(tcm_b, 1, KD_TCM_COUNT_BIP) == kd_m_tcm_expected_violations(1));
+    expect_true("tcm status", kd_m_tcm_status(tcm_b, 1) == 0 && kd_m_tcm_ais_request(tcm_b) == 0);
+    kd_m_tcm_rx_loss(tcm_b, 1);
+    kd_m_tcm_rx_skip(tcm_b);
+    void'(kd_m_rx_frame(rx, line, client, info));
+    expect_true("tcm loss", kd_m_tcm_status(tcm_b, 1) == (1 << KD_TCM_ST_TSF) &&
+                info[KD_RX_AIS] == 1 && kd_m_tcm_tti_status(tcm_b, 2) == 0);
+    kd_m_tcm_config(tcm_a, 2, 0, 0, KD_DM_ORIGINATE, 0, 0, 0, 0);
+    kd_m_tcm_layer_config(tcm_a, 0, 0, 0);
+    expect_true("tcm dm start", kd_m_tcm_dm_start(tcm_a, 2) == 1 &&
+                kd_m_tcm_dm_result(tcm_a, 2) == -1);
+    kd_m_tcm_reset(tcm_a);
+    expect_true("tcm reset", kd_m_tcm_status(tcm_a, 2) == 0);
+    kd_m_tx_attach_tcm(tx, -1);
+    kd_m_rx_attach_tcm(rx, -1);
 
     if (errors == 0) $display("KD-PASS model DPI");
     $finish;
