@@ -1,6 +1,7 @@
 // Lane channel model for one direction
 module kd_tb_channel #(
-    parameter string NAME = "channel"
+    parameter string NAME = "channel",
+    parameter string DELAY_PLUSARG = ""
 ) (
     input  logic         clk,
     input  logic         in_valid,
@@ -34,6 +35,31 @@ module kd_tb_channel #(
       for (int i = 0; i < RING; i++) ring[p][i] = '0;
     end
   end
+
+  // Line delay in lane words, ahead of the lanes' own skew. The line runs on in_valid, so a frame
+  // is 408 lane words at any rate. A longer delay starts with zero words until the line fills, and
+  // a shorter one drops the oldest words, so either change looks like a short cut to the receiver.
+  int delay_words = 0;
+  logic [319:0] delay_line[$];
+
+  task automatic set_line_delay_words(input int words);
+    if (words < 0) $fatal(1, "%s: line delay of %0d lane words", NAME, words);
+    delay_words = words;
+    $display("%s: line delay %0d lane words (%0.2f frames)", NAME, words,
+             real'(words) / FRAME_WORDS);
+  endtask
+
+  task automatic set_line_delay(input int frames);
+    set_line_delay_words(frames * FRAME_WORDS);
+  endtask
+
+  function automatic logic [319:0] delayed(input logic [319:0] word);
+    if (delay_words == 0 && delay_line.size() == 0) return word;
+    delay_line.push_back(word);
+    while (delay_line.size() > delay_words + 1) void'(delay_line.pop_front());
+    if (delay_line.size() <= delay_words) return '0;
+    return delay_line.pop_front();
+  endfunction
 
   // random permutation, skew up to max_skew lane words, offsets if asked
   task automatic randomize_lanes(input int max_skew, input bit offsets, input bit permute);
@@ -159,15 +185,21 @@ module kd_tb_channel #(
     name_hash = 0;
     for (int i = 0; i < NAME.len(); i++) name_hash = name_hash * 31 + NAME[i];
     process::self().srandom($urandom() ^ name_hash);
+    if (DELAY_PLUSARG != "") begin
+      int frames;
+      if ($value$plusargs({DELAY_PLUSARG, "=%d"}, frames)) set_line_delay(frames);
+    end
     out_valid = 0;
     out_data  = '0;
     forever begin
       @(posedge clk);
       if (in_valid) begin
         logic [319:0] word;
+        logic [319:0] line_word;
         logic [319:0] input_word;
-        track_input(in_data);
-        input_word = apply_flips(in_data);
+        line_word = delayed(in_data);
+        track_input(line_word);
+        input_word = apply_flips(line_word);
         for (int lane = 0; lane < LANES; lane++) ring[lane][wptr] = input_word[16*lane+:16];
         for (int p = 0; p < LANES; p++) begin
           automatic int d = skew[p];

@@ -158,7 +158,8 @@ module tb_otne;
 
   // line: A to B and B to A
   kd_tb_channel #(
-      .NAME("channel A to B")
+      .NAME("channel A to B"),
+      .DELAY_PLUSARG("LINE_DELAY_AB")
   ) u_ch_ab (
       .clk(clk),
       .in_valid(use_reference ? reference_valid : a_line_tx_valid),
@@ -168,7 +169,8 @@ module tb_otne;
   );
 
   kd_tb_channel #(
-      .NAME("channel B to A")
+      .NAME("channel B to A"),
+      .DELAY_PLUSARG("LINE_DELAY_BA")
   ) u_ch_ba (
       .clk(clk),
       .in_valid(b_line_tx_valid),
