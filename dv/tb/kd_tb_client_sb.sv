@@ -112,6 +112,7 @@ module kd_tb_client_sb #(
 
     src = store.frames[serial];
     expected_rx(src.b, exp);
+    get_tcm_path(stream).expect_rx(src, exp);
     diff = first_difference(rx, exp);
 
     if (strict) begin

@@ -511,7 +511,8 @@ module kd_tb_line_mon #(
     bip_history[1] = bip;
     bip_frames++;
     for (int p = SM_TTI_POS; p < 14; p++)
-    if (p != SM_BIP_POS && f[p] != 0 && (strict || p != SM_BYTE3_POS))
+    if (p != SM_BIP_POS && f[p] != 0 && (strict || p != SM_BYTE3_POS) &&
+        !get_tcm_path(STREAM).line_owned(p))
       check_fail($sformatf("row 1 column %0d is %02x", p + 1, f[p]));
 
     // after an MFAS jump the tag due in frames 0 and 1 is no longer the one last computed
@@ -554,11 +555,16 @@ module kd_tb_line_mon #(
         last_serial = serial;
         if (client.b[MFAS_POS] != f[MFAS_POS])
           check_fail($sformatf("serial %0d MFAS changed", serial));
+        client.line_oh.delete();
+        client.line_oh[SM_TTI_POS] = f[SM_TTI_POS];
+        client.line_oh[SM_BIP_POS] = f[SM_BIP_POS];
+        for (int r = 1; r < 3; r++)
+        for (int rb = 0; rb < 16; rb++) client.line_oh[r*ROW_BYTES+rb] = f[r*ROW_BYTES+rb];
         for (int r = 0; r < ROWS; r++)
         for (int rb = 0; rb < 16; rb++) begin
           int pos = r * ROW_BYTES + rb;
           if (r == 0 && rb < 14) continue;
-          if (is_soh(pos)) continue;
+          if (is_soh(pos) || get_tcm_path(STREAM).line_owned(pos)) continue;
           if (f[pos] != client.b[pos])
             check_fail($sformatf(
                        "serial %0d row %0d column %0d is %02x, client sent %02x",

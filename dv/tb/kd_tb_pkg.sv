@@ -19,11 +19,26 @@ package kd_tb_pkg;
   localparam int SM_TTI_POS = 7;
   localparam int SM_BIP_POS = 8;
   localparam int SM_BYTE3_POS = 9;
-  localparam int SERIAL_POS = ROW_BYTES + 2;
-  localparam int STREAM_POS = ROW_BYTES + 6;
+
+  // The serial and stream tag ride in GCC1, GCC2 and APS/PCC (row 4 columns 1-5), which the block
+  // passes untouched. Row 2 columns 3-13 belong to the TCM levels, whose sources and sinks rewrite them.
+  localparam int SERIAL_POS = 3 * ROW_BYTES + 0;
+  localparam int STREAM_POS = 3 * ROW_BYTES + 4;
   localparam int PM_TTI_POS = 2 * ROW_BYTES + 9;
   localparam int PM_BIP_POS = 2 * ROW_BYTES + 10;
   localparam int PM_BYTE3_POS = 2 * ROW_BYTES + 11;
+
+  // PM&TCM (delay measurement bits, DMt1 in the MSB), TCM ACT and the level fields, TCM1 first
+  localparam int PMTCM_POS = ROW_BYTES + 2;
+  localparam int TCM_ACT_POS = ROW_BYTES + 3;
+  localparam int TCM_POS[6] = '{
+      2 * ROW_BYTES + 6,
+      2 * ROW_BYTES + 3,
+      2 * ROW_BYTES + 0,
+      ROW_BYTES + 9,
+      ROW_BYTES + 6,
+      ROW_BYTES + 3
+  };
 
   localparam int SOH_POS[10] = '{
       ROW_BYTES + 0,
@@ -60,6 +75,8 @@ package kd_tb_pkg;
   class kd_frame;
     byte unsigned b[];
     byte unsigned model_rx[];
+    // SM TTI and BIP-8 and rows 2 and 3 up to column 16 as the line carried them
+    byte unsigned line_oh[int];
     int serial;
     longint t_in[4];
     longint t_line[4];
@@ -88,6 +105,41 @@ package kd_tb_pkg;
     return streams[stream];
   endfunction
 
+  // What the TCM levels do to one client stream on its way: the levels its transmitter sources,
+  // the delay bits it does not pass, whether it sends an SM trace, and the levels its receiver
+  // sinks. The line monitor then leaves those transmitted bytes to the TCM tests, and the client
+  // scoreboard expects zeros for a sink and the line's bytes for a level sourced and not sunk.
+  class kd_tcm_path;
+    bit [5:0] source = 0;
+    bit [5:0] dm_own = 0;
+    bit [5:0] sink = 0;
+    bit sm_trace = 0;
+
+    function bit line_owned(int pos);
+      if (pos == SM_TTI_POS) return sm_trace;
+      if (pos == PMTCM_POS) return dm_own != 0;
+      for (int k = 0; k < 6; k++) if (source[k] && pos >= TCM_POS[k] && pos < TCM_POS[k] + 3) return 1;
+      return 0;
+    endfunction
+
+    function void expect_rx(kd_frame src, ref byte unsigned exp[]);
+      for (int k = 0; k < 6; k++)
+      for (int i = 0; i < 3; i++) begin
+        int pos = TCM_POS[k] + i;
+        if (sink[k]) exp[pos] = 0;
+        else if (source[k] && src.line_oh.exists(pos)) exp[pos] = src.line_oh[pos];
+      end
+      if (dm_own != 0 && src.line_oh.exists(PMTCM_POS)) exp[PMTCM_POS] = src.line_oh[PMTCM_POS];
+    endfunction
+  endclass
+
+  kd_tcm_path tcm_paths[3];
+
+  function automatic kd_tcm_path get_tcm_path(int stream);
+    if (tcm_paths[stream] == null) tcm_paths[stream] = new();
+    return tcm_paths[stream];
+  endfunction
+
   // client frames of one stream: random bytes, serial, MFAS in sequence, PM BIP-8 two frames on
   class kd_client_source;
     int stream;
@@ -95,6 +147,15 @@ package kd_tb_pkg;
     byte unsigned mfas = 0;
     byte unsigned bip_history[2] = '{0, 0};
     kd_store store;
+
+    // TCM fields written over the plaintext, as by a tandem connection opened upstream: TTI byte
+    // 0x40 + 8(k-1) + MFAS[2:0], BIP-8 as PM, BEI 0, BDI 0 and the STAT below
+    bit [5:0] tcm_fields = 0;
+    byte unsigned tcm_stat[6] = '{1, 1, 1, 1, 1, 1};
+
+    // PM trail trace, byte MFAS[5:0] of it in every frame
+    bit pm_trace_on = 0;
+    byte unsigned pm_trace[64];
 
     function new(int stream);
       this.stream = stream;
@@ -118,6 +179,13 @@ package kd_tb_pkg;
       // PM BEI 0, BDI 0, STAT 001
       f.b[PM_BIP_POS] = bip_history[0];
       f.b[PM_BYTE3_POS] = 8'h01;
+      if (pm_trace_on) f.b[PM_TTI_POS] = pm_trace[mfas[5:0]];
+      for (int k = 0; k < 6; k++)
+      if (tcm_fields[k]) begin
+        f.b[TCM_POS[k]] = 8'h40 + 8 * k + mfas[2:0];
+        f.b[TCM_POS[k]+1] = bip_history[0];
+        f.b[TCM_POS[k]+2] = tcm_stat[k] & 8'h07;
+      end
       bip_history[0] = bip_history[1];
       bip_history[1] = bip8(f.b);
 
