@@ -1092,6 +1092,7 @@ module kd_tb_tests;
   `include "kd_tb_release_tests.svh"
   `include "kd_tb_regs_test.svh"
   `include "kd_tb_hazard_tests.svh"
+  `include "kd_tb_tcm_tests.svh"
 
   function automatic int total_errors();
     return errors + tb_otne.u_sb_ab.errors + tb_otne.u_sb_ba.errors + tb_otne.u_sb_ab.model_errors +
@@ -1185,6 +1186,7 @@ module kd_tb_tests;
         tb_otne.u_ch_ab.identity();
         tb_otne.u_ch_ba.identity();
       end
+      "tcm-levels", "tcm-defects": tcm_setup();
       default: $fatal(1, "unknown test %s", test);
     endcase
 
@@ -1319,6 +1321,7 @@ module kd_tb_tests;
       if (test == "bringup") bringup_ladder();
       if (test inside {"dreset-config", "sec-ecc", "lane-slip", "skew-excursion"}) run_release_test();
       if (test inside {"slot-drain", "key-tables", "dly-break", "slip-series"}) run_hazard_test();
+      if (tcm_owns(test)) run_tcm_test();
       if (test == "campaign") begin
         void'($value$plusargs("FAULTS=%d", campaign_faults));
         open_window();

@@ -77,6 +77,11 @@ test-tb-regs: test-regs-header
 test-regs-header:
 	$(PYTHON) dv/tb/check_regs_header.py doc/registers.rst sw/kd_otne_regs.h
 
+# TCM levels sourced, sunk, monitored and transparent with per-level BIP-8 insertion, and the level
+# defects with their consequent actions
+$(eval $(call kd_tb_test,tcm-levels,61,+TEST=tcm-levels,))
+$(eval $(call kd_tb_test,tcm-defects,62,+TEST=tcm-defects,))
+
 # STATUS on edges 3 and 4 after a management reset, with both busy bits set there
 TESTS += test-tb-regs-presetn-status
 .PHONY: test-tb-regs-presetn-status
