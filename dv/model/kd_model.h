@@ -266,29 +266,36 @@ int kd_frame_from_lanes(const uint16_t lanes[KD_M_LANE_WORDS * KD_M_LANES],
  * Source, in every frame: TTI byte MFAS[5:0] of the layer's transmit table (00
  * while not valid, SM too), BIP-8 of frame i in frame i + 2 (inverted once after
  * kd_tcm_inject_bip), BEI = violations of the paired level's latest qualified
- * frame, or BIAE while it accepts IAE, BDI while it is a sink with TSF and
- * BDI_EN, and STAT 001, or 010 for 16 frames from a transmit break that comes
- * before the level fields of its frame (from the next frame otherwise).
+ * frame, or BIAE while it accepts IAE, when the paired level is a sink (0000
+ * otherwise), BDI while it is a sink with TSF and BDI_EN, and STAT 001, or 010
+ * from the first word of a transmit break (break_word, 0 for a frame that is
+ * in a break from its start) through the 16th frame after the last frame of
+ * the break.
  *
  * Sink and monitor, on qualified frames only (kd_tcm_rx_skip marks the next
  * frame unqualified, kd_tcm_rx_loss holds LOF, LOM or lane alignment loss):
  * BIP-8 violations counted unless the BIP history crosses an unqualified frame
  * or LTC, AIS, LCK or OCI is accepted; far-end BEI 1-8 counted unless BIAE is
- * declared; BIAE after 3 frames of 1011 (and cleared after 3 without); BDI after
+ * declared, nor while LTC, AIS, LCK or OCI is; BIAE after 3 frames of 1011
+ * (and cleared after 3 without); BDI after
  * 5 equal frames; STAT after 3 equal frames. A sink zeroes its three bytes
  * toward the client. A level that starts checking starts from STAT 001.
  *
  * Delay measurement: DMti is bit k of the PM&TCM byte (DMt1 in the MSB). Pass
  * leaves the client's bit, loopback sends the raw bit of the latest qualified
  * received frame, originate sends the level's own value, which a start inverts.
- * The result is the number of transmitted frames from the first one with the
- * new value up to the first received frame with it, reported once the value has
- * held for 3 qualified frames. An unqualified frame or 65535 frames fail it.
+ * The result counts the transmitted frames after the first one with the new
+ * value (frame 0 counts 0) up to the first received frame with it, reported
+ * once the value has held for 3 qualified frames. An unqualified frame, 65535
+ * frames or a DM_MODE other than originate fail it. The model works on whole
+ * frames, so the pipeline offsets of the block are not in its figure.
  *
  * Trail trace: a layer's trace is accepted after 3 identical 64-byte
  * multiframes of qualified frames in MFAS order, and TIM compares the accepted
  * SAPI (bytes 0-15), DAPI (16-31) or both with the expected table at every
- * multiframe that keeps the trace accepted, when that table is valid.
+ * multiframe that keeps the trace accepted. TIM reads 0 while the compare is
+ * off or either table is not valid, and compared bytes that are all zero give
+ * no TIM.
  * ------------------------------------------------------------------------- */
 #define KD_TCM_LEVELS 6
 #define KD_TTI_LAYERS 8

@@ -366,7 +366,7 @@ int kd_tx_frame(int handle, const uint8_t client[KD_M_FRAME_BYTES], int sm_bei, 
 
     /* level sources see the frame as it leaves the SM stage */
     if (tx_tcm[handle] > 0)
-        kd_tcm_tx_frame(tx_tcm[handle] - 1, frame, (flags & KD_TX_BREAK) ? ais_from : -1);
+        kd_tcm_tx_frame(tx_tcm[handle] - 1, frame, ais_from);
 
     /* FEC, then scrambling */
     for (int r = 0; r < KD_M_ROWS; r++)

@@ -151,6 +151,10 @@ void kd_tcm_config(int handle, int k, int tx_mode, int rx_mode, int dm_mode, int
     struct kd_tcm *tcm = tcm_get(handle);
     struct kd_tcm_level *lv = level_get(tcm, k);
     int checked_before = lv->rx_mode == KD_TCM_MONITOR || lv->rx_mode == KD_TCM_SINK;
+    if (lv->dm_running && (dm_mode & 3) != KD_DM_ORIGINATE) {
+        lv->dm_running = 0;
+        lv->dm_failed = 1;
+    }
     lv->tx_mode = tx_mode & 1;
     lv->rx_mode = rx_mode & 3;
     lv->dm_mode = dm_mode & 3;
@@ -219,7 +223,7 @@ int kd_tcm_dm_start(int handle, int k)
     lv->dm_running = 1;
     lv->dm_done = lv->dm_failed = 0;
     lv->dm_seen = lv->dm_hold = 0;
-    lv->dm_frames = 0;
+    lv->dm_frames = -1;
     return 1;
 }
 
@@ -250,12 +254,19 @@ static int stat_defect(int stat)
            stat == KD_STAT_AIS;
 }
 
+/* TIM reads 0 whenever the compare is off or a table is not valid */
+static int tim_declared(const struct kd_tcm *tcm, int layer)
+{
+    return tcm->tim[layer] && tcm->tim_mode[layer] != 0 && tcm->exp_valid[layer] &&
+           tcm->accepted_valid[layer];
+}
+
 static int level_tsf(const struct kd_tcm *tcm, int k)
 {
     const struct kd_tcm_level *lv = &tcm->level[k];
     if (!level_checked(lv))
         return 0;
-    return stat_defect(lv->stat_accepted) || (tcm->tim[k + 2] && tcm->tim_act[k + 2]) ||
+    return stat_defect(lv->stat_accepted) || (tim_declared(tcm, k + 2) && tcm->tim_act[k + 2]) ||
            tcm->loss;
 }
 
@@ -274,7 +285,7 @@ int kd_tcm_status(int handle, int k)
         status |= lv->bdi << KD_TCM_ST_BDI;
         status |= level_tsf(tcm, k - 1) << KD_TCM_ST_TSF;
     }
-    status |= tcm->tim[k + 1] << KD_TCM_ST_TIM;
+    status |= tim_declared(tcm, k + 1) << KD_TCM_ST_TIM;
     status |= lv->dm_running << KD_TCM_ST_DM_RUNNING;
     status |= lv->dm_done << KD_TCM_ST_DM_DONE;
     status |= lv->dm_failed << KD_TCM_ST_DM_FAILED;
@@ -292,7 +303,7 @@ int kd_tcm_tti_status(int handle, int layer)
     struct kd_tcm *tcm = tcm_get(handle);
     if (layer < 0 || layer >= KD_TTI_LAYERS)
         abort();
-    return tcm->accepted_valid[layer] | tcm->tim[layer] << 1;
+    return tcm->accepted_valid[layer] | tim_declared(tcm, layer) << 1;
 }
 
 int kd_tcm_ais_request(int handle)
@@ -321,14 +332,12 @@ void kd_tcm_tx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES], int break_word
     uint8_t bip = kd_bip8(frame);
     uint8_t prev2 = tcm->tx_frames >= 2 ? tcm->tx_bip[0] : 0;
 
-    /* IAE from the frame that carries the break on, if its TCM fields follow the break */
-    if (break_word >= 0 && break_word <= KD_M_ROW_BYTES / KD_M_WORD_BYTES)
+    /* IAE from the first flagged word through the 16th frame after the last flagged frame */
+    int iae_before = tcm->iae_left > 0;
+    if (break_word >= 0)
         tcm->iae_left = KD_TCM_IAE_FRAMES;
-    int stat = tcm->iae_left > 0 ? KD_STAT_IAE : KD_STAT_IN_USE;
-    if (tcm->iae_left > 0)
+    else if (tcm->iae_left > 0)
         tcm->iae_left--;
-    if (break_word > KD_M_ROW_BYTES / KD_M_WORD_BYTES)
-        tcm->iae_left = KD_TCM_IAE_FRAMES;
 
     /* trail trace byte of SM from the transmit table */
     frame[tti_pos[0]] = tcm->tx_valid[0] ? tcm->tx_table[0][mfas & 63] : 0;
@@ -358,8 +367,11 @@ void kd_tcm_tx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES], int break_word
             lv->inject = 0;
             continue;
         }
+        int field_word = k >= 3 ? 102 : 204;
+        int stat = iae_before || (break_word >= 0 && break_word <= field_word) ? KD_STAT_IAE
+                                                                               : KD_STAT_IN_USE;
         int bei = 0;
-        if (level_checked(lv))
+        if (lv->rx_mode == KD_TCM_SINK)
             bei = lv->stat_accepted == KD_STAT_IAE ? KD_BIAE : lv->violations;
         int bdi = lv->rx_mode == KD_TCM_SINK && lv->bdi_en && level_tsf(tcm, k);
         field[0] = tcm->tx_valid[k + 2] ? tcm->tx_table[k + 2][mfas & 63] : 0;
@@ -403,11 +415,14 @@ static void tti_receive(struct kd_tcm *tcm, int layer, uint8_t mfas, uint8_t val
     tcm->accepted_valid[layer] = 1;
     int mode = tcm->tim_mode[layer];
     int mismatch = 0;
-    if (mode & 1)
-        mismatch |= memcmp(tcm->accepted[layer], tcm->exp_table[layer], 16) != 0;
-    if (mode & 2)
-        mismatch |= memcmp(tcm->accepted[layer] + 16, tcm->exp_table[layer] + 16, 16) != 0;
-    tcm->tim[layer] = tcm->exp_valid[layer] && mode != 0 && mismatch;
+    int nonzero = 0;
+    for (int i = 0; i < 32; i++) {
+        if (!(mode & (i < 16 ? 1 : 2)))
+            continue;
+        mismatch |= tcm->accepted[layer][i] != tcm->exp_table[layer][i];
+        nonzero |= tcm->accepted[layer][i] != 0;
+    }
+    tcm->tim[layer] = tcm->exp_valid[layer] && mode != 0 && mismatch && nonzero;
 }
 
 /* an unqualified frame restarts every layer's multiframe */
@@ -486,7 +501,7 @@ int kd_tcm_rx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES])
                 lv->biae = !lv->biae;
                 lv->biae_run = 0;
             }
-            if (!lv->biae && bei <= 8)
+            if (!lv->biae && !stat_defect(lv->stat_accepted) && bei <= 8)
                 lv->far_bei += bei;
             int bdi = field[2] >> 3 & 1;
             lv->bdi_run = bdi == lv->bdi_last ? lv->bdi_run + 1 : 1;

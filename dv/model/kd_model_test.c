@@ -509,14 +509,14 @@ static void test_tcm_source(void)
               "PM&TCM or TCM ACT changed in pass mode");
     }
 
-    /* a break: STAT 010 for 16 frames from the frame that carries it */
+    /* a jump to MFAS[3:0] = 5: the break runs to the SMF start, 11 frames, then 16 more */
     uint8_t mfas = (uint8_t)(200 + 70);
-    for (int n = 0; n < 24; n++, mfas++) {
+    for (int n = 0; n < 36; n++, mfas++) {
         if (n == 2)
             mfas += 5;
         make_client(client, mfas, pm_hist);
         kd_tx_frame(tx, client, 0, 0, -1, otu, NULL);
-        int want = n >= 2 && n < 18 ? KD_STAT_IAE : KD_STAT_IN_USE;
+        int want = n >= 2 && n < 2 + 11 + 16 ? KD_STAT_IAE : KD_STAT_IN_USE;
         CHECK((TCM_FIELD(otu, 1)[2] & 7) == want, "frame %d after the break STAT %d", n,
               TCM_FIELD(otu, 1)[2] & 7);
     }
@@ -590,9 +590,11 @@ static void test_tcm_link(void)
           "TCM2 counts %ld and %ld for %d insertions", kd_tcm_count(a.tcm, 2, KD_TCM_COUNT_BIP),
           kd_tcm_count(b.tcm, 2, KD_TCM_COUNT_BEI), inserted[2]);
     CHECK(kd_tcm_count(a.tcm, 3, KD_TCM_COUNT_BIP) == 8L * inserted[2] &&
-              kd_tcm_count(b.tcm, 3, KD_TCM_COUNT_BIP) == 0,
-          "TCM3 monitor counts %ld and %ld", kd_tcm_count(a.tcm, 3, KD_TCM_COUNT_BIP),
-          kd_tcm_count(b.tcm, 3, KD_TCM_COUNT_BIP));
+              kd_tcm_count(b.tcm, 3, KD_TCM_COUNT_BIP) == 0 &&
+              kd_tcm_count(b.tcm, 3, KD_TCM_COUNT_BEI) == 0,
+          "TCM3 monitor counts %ld, %ld and BEI %ld (a monitor sends none back)",
+          kd_tcm_count(a.tcm, 3, KD_TCM_COUNT_BIP), kd_tcm_count(b.tcm, 3, KD_TCM_COUNT_BIP),
+          kd_tcm_count(b.tcm, 3, KD_TCM_COUNT_BEI));
     CHECK(kd_tcm_count(b.tcm, 4, KD_TCM_COUNT_BIP) != 0,
           "TCM4 sink counted nothing from a client that writes random BIP-8");
 
@@ -688,7 +690,7 @@ static void test_tcm_link(void)
     }
     CHECK(kd_tcm_status(a.tcm, 1) == 1 << KD_TCM_ST_BIAE, "A TCM1 status %03x with BIAE",
           kd_tcm_status(a.tcm, 1));
-    for (int n = 0; n < 24; n++)
+    for (int n = 0; n < 48; n++)
         tcm_link_frame(&a, &b, n, NULL, NULL);
     CHECK(kd_tcm_status(a.tcm, 1) == 0 && kd_tcm_status(b.tcm, 1) == 0,
           "TCM1 status %03x %03x after IAE cleared", kd_tcm_status(a.tcm, 1),
@@ -875,6 +877,21 @@ static void test_tti(void)
         if (changed_at < 0 && kd_tcm_tti_read(b, KD_TTI_ACCEPTED, 4, 5) == trace[5])
             changed_at = i;
     }
+    CHECK(kd_tcm_tti_status(b, 4) == 1, "TIM with the trace right again");
+
+    /* a source without a valid table sends zeros, which give no TIM */
+    kd_tcm_tti_validate(a, KD_TTI_TX, 4, 0);
+    for (int i = 0; i < 64 * 4; i++, n++) {
+        memset(frame, 0, sizeof frame);
+        frame[6] = (uint8_t)(n + 40);
+        kd_tcm_tx_frame(a, frame, -1);
+        kd_tcm_rx_frame(b, frame);
+    }
+    CHECK(kd_tcm_tti_read(b, KD_TTI_ACCEPTED, 4, 0) == 0 && kd_tcm_tti_status(b, 4) == 1,
+          "zero trace accepted %d, status %d", kd_tcm_tti_read(b, KD_TTI_ACCEPTED, 4, 0),
+          kd_tcm_tti_status(b, 4));
+    kd_tcm_tti_validate(b, KD_TTI_EXPECTED, 4, 0);
+    CHECK(kd_tcm_tti_status(b, 4) == 1, "TIM without an expected table");
     CHECK(changed_at == 152 + 3 * 64 - 1, "trace accepted after %d frames across an unqualified frame",
           changed_at);
 }
