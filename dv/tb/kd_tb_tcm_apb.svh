@@ -9,8 +9,10 @@
   localparam logic [11:0] TTI_STATUS = 12'h22C;
   localparam logic [11:0] TCM_STATUS1 = 12'h230;
   localparam logic [11:0] DM_RESULT1 = 12'h250;
-  localparam logic [11:0] TCM_ALARM = 12'h270;
-  localparam logic [11:0] TCM_IRQ_EN = 12'h274;
+  localparam logic [11:0] TTI_ALARM = 12'h270;
+  localparam logic [11:0] TTI_IRQ_EN = 12'h274;
+  localparam logic [11:0] TCM_IRQ_EN = 12'h278;
+  localparam logic [11:0] TCM_ALARM1 = 12'h280;
   localparam logic [11:0] CNT_TCM_BASE = 12'h300;
 
   // TCM_CTRLk fields
@@ -34,8 +36,9 @@
   localparam int TTI_LAYER = 8;
   localparam int TTI_TABLE = 12;
 
-  // TCM_STATUSk bits, in the order of the model's kd_m_tcm_status
+  // TCM_STATUSk bits, in the order of the model's kd_m_tcm_status, and ALARM's summary bit
   localparam logic [31:0] TCM_STATUS_MASK = 32'hFFF;
+  localparam int ALARM_TCM = 28;
 
   // CNT_TCMk_BIP at CNT_TCM_BASE + 8(k-1), CNT_TCMk_BEI 4 above it
   function automatic logic [11:0] cnt_tcm(input int k, input bit bei);

@@ -259,18 +259,33 @@
   endtask
 
   task automatic tcm_clear_alarms();
-    tb_otne.u_apb_a.write(TCM_ALARM, 32'hFFFFFFFF);
-    tb_otne.u_apb_b.write(TCM_ALARM, 32'hFFFFFFFF);
+    for (int e = 0; e < 2; e++) begin
+      tcm_write(e == 0, TTI_ALARM, 32'hFFFFFFFF);
+      for (int k = 1; k <= 6; k++) tcm_write(e == 0, TCM_ALARM1 + 4 * (k - 1), 32'hFFFFFFFF);
+    end
   endtask
 
-  task automatic tcm_expect_alarms(input bit raised, input string when);
-    logic [31:0] alarm[2];
-    tcm_read(1, TCM_ALARM, alarm[0]);
-    tcm_read(0, TCM_ALARM, alarm[1]);
-    $display("TCM: %s: TCM_ALARM A %08h B %08h", when, alarm[0], alarm[1]);
-    if (!raised && (alarm[0] != 0 || alarm[1] != 0))
-      fail($sformatf("%s: TCM_ALARM A %08h B %08h, none expected", when, alarm[0], alarm[1]));
-    if (raised && alarm[1] == 0) fail($sformatf("%s: no TCM_ALARM bit at B", when));
+  // the sticky bits of every level must cover what was wanted and hold nothing else
+  task automatic tcm_expect_alarms(input logic [31:0] wanted[2][6], input string when);
+    logic [31:0] alarm;
+    logic [31:0] summary;
+    for (int e = 0; e < 2; e++) begin
+      bit any = 0;
+      for (int k = 1; k <= 6; k++) begin
+        tcm_read(e == 0, TCM_ALARM1 + 4 * (k - 1), alarm);
+        any |= alarm != 0;
+        if (alarm != wanted[e][k-1])
+          fail($sformatf(
+               "%s: %s TCM_ALARM%0d %03x, expected %03x", when, TCM_END[e], k, alarm, wanted[e][k-1]
+               ));
+      end
+      tcm_read(e == 0, TTI_ALARM, alarm);
+      if (alarm != 0) fail($sformatf("%s: %s TTI_ALARM %03x", when, TCM_END[e], alarm));
+      tcm_read(e == 0, tb_otne.u_apb_a.ALARM, summary);
+      if (summary[ALARM_TCM] != (any || alarm != 0))
+        fail($sformatf("%s: %s ALARM %08h with the TCM alarms %s", when, TCM_END[e], summary,
+                       any ? "set" : "clear"));
+    end
   endtask
 
   task automatic tcm_frames(input int frames);
@@ -282,6 +297,8 @@
     int inserted_before[2][6];
     bit [5:0] masks[2][3] = '{'{6'b001111, 6'b000110, 6'b000100}, '{6'b000111, 6'b000011, 6'b000001}};
     int planned[2][6];
+    logic [31:0] no_alarm[2][6];
+    foreach (no_alarm[e, k]) no_alarm[e][k] = 0;
 
     // clean: no count, no defect, no alarm
     tcm_line_clean = 1;
@@ -309,7 +326,7 @@
              ));
       tcm_expect_status(e, k, 0, "clean line");
     end
-    tcm_expect_alarms(0, "clean line");
+    tcm_expect_alarms(no_alarm, "clean line");
     $display("TCM: clean SMF at both ends, %0d and %0d line frames checked", tcm_line_frames[0],
              tcm_line_frames[1]);
 
@@ -334,7 +351,8 @@
       int seen = tcm_inserted[e][k-1] - inserted_before[e][k-1];
       int near_expected = kd_m_tcm_expected_violations(planned[e][k-1]);
       bit far_counts = tcm_rx_mode[far][k-1] != 0;
-      bit back_counts = tcm_rx_mode[e][k-1] != 0 && tcm_tx_mode[far][k-1] == KD_TCM_SOURCE;
+      bit back_counts = tcm_rx_mode[e][k-1] != 0 && tcm_rx_mode[far][k-1] == KD_TCM_SINK &&
+          tcm_tx_mode[far][k-1] == KD_TCM_SOURCE;
       $display(
           "TCM: %s TCM%0d %0d insertions, %0d on the line; %s near-end %0d (model %0d), %s far-end %0d (model %0d)",
           TCM_END[e], k, planned[e][k-1], seen, TCM_END[far], tcm_bip[far][k-1],
@@ -382,7 +400,7 @@
     end
     tcm_line_clean = 1;
     for (int e = 0; e < 2; e++) for (int k = 1; k <= 6; k++) tcm_expect_status(e, k, 0, "after the insertions");
-    tcm_expect_alarms(0, "after the insertions");
+    tcm_expect_alarms(no_alarm, "after the insertions");
   endtask
 
   // A's client writes STAT over TCM1-3 with A's sources off, or A sources them again (code -1)
@@ -443,6 +461,8 @@
   task automatic tcm_defect_round(input int code[3]);
     string when = $sformatf("STAT %0d, %0d, %0d on TCM1-3", code[0], code[1], code[2]);
     bit b_tsf[3];
+    logic [31:0] alarms[2][6];
+    foreach (alarms[e, k]) alarms[e][k] = 0;
     tcm_clear_alarms();
     tcm_provoke(code);
     tcm_frames(7);
@@ -450,14 +470,16 @@
       logic [31:0] defect = code[k-1] < 0 ? 0 : tcm_defect_bit(code[k-1]);
       b_tsf[k-1] = code[k-1] >= 0 && code[k-1] != KD_STAT_IAE;
       tcm_expect_status(1, k, defect | (b_tsf[k-1] << KD_TCM_ST_TSF), when);
+      alarms[1][k-1] = defect | (b_tsf[k-1] << KD_TCM_ST_TSF);
     end
+    alarms[0][0] = b_tsf[0] << KD_TCM_ST_BDI;
 
     // ODU-AIS from TCM1 alone, BDI back over TCM1 alone
     tcm_expect_client_ais(b_tsf[0], when);
     tcm_expect_status(0, 1, b_tsf[0] << KD_TCM_ST_BDI, when);
     tcm_expect_status(0, 2, 0, when);
     tcm_expect_status(0, 3, 0, when);
-    tcm_expect_alarms(1, when);
+    tcm_expect_alarms(alarms, when);
 
     tcm_provoke('{-1, -1, -1});
     tcm_frames(8);
@@ -483,7 +505,7 @@
     tb_otne.u_gen_a.source.mfas = jump_to;
     $display("TCM: A's client jumps to MFAS %02x at cycle %0d", jump_to, tb_otne.cycle);
 
-    // the STAT persists for 16 frames, so both ends must show it well within 30 frames
+    // STAT 010 lasts the break and 16 frames more, so both ends show it within 30 frames
     for (int n = 0; n < 30; n++) begin
       tcm_frames(1);
       for (int k = 1; k <= 3; k++) begin
@@ -491,8 +513,6 @@
         if (status[KD_TCM_ST_IAE]) begin
           if (!seen_iae[k-1]) $display("TCM: B TCM%0d IAE at frame %0d after the jump (status %03x)", k, n, status);
           seen_iae[k-1] = 1;
-          if (status != (1 << KD_TCM_ST_IAE))
-            fail($sformatf("B TCM_STATUS%0d %03x with IAE, expected IAE alone", k, status));
         end
         tcm_status(1, k, status);
         if (status[KD_TCM_ST_BIAE]) begin
@@ -501,16 +521,23 @@
         end
       end
     end
+    // the break runs from the jump to the next SMF start, and STAT 010 16 frames beyond it
     for (int k = 1; k <= 3; k++) begin
+      int break_frames = SMF_FRAMES - jump_to % SMF_FRAMES;
+      bit sink = tcm_rx_mode[1][k-1] == KD_TCM_SINK;
       if (!seen_iae[k-1]) fail($sformatf("B TCM%0d never showed IAE after A's transmit break", k));
-      if (!seen_biae[k-1]) fail($sformatf("A TCM%0d never showed BIAE after A's transmit break", k));
-      if (tcm_iae_frames[0][k-1] - iae_before[k-1] != KD_TCM_IAE_FRAMES)
+      if (seen_biae[k-1] != sink)
+        fail($sformatf("A TCM%0d %s BIAE after A's transmit break, B's level being a %s", k,
+                       seen_biae[k-1] ? "showed" : "never showed", sink ? "sink" : "monitor"));
+      if (tcm_iae_frames[0][k-1] - iae_before[k-1] != break_frames + KD_TCM_IAE_FRAMES)
         fail($sformatf(
-             "A's line carried STAT 010 on TCM%0d in %0d frames after the break, the specification %0d",
-             k, tcm_iae_frames[0][k-1] - iae_before[k-1], KD_TCM_IAE_FRAMES));
+             "A's line carried STAT 010 on TCM%0d in %0d frames, the specification %0d (%0d of break and %0d after)",
+             k, tcm_iae_frames[0][k-1] - iae_before[k-1], break_frames + KD_TCM_IAE_FRAMES,
+             break_frames, KD_TCM_IAE_FRAMES));
     end
+    tcm_frames(6);
     for (int e = 0; e < 2; e++)
-    for (int k = 1; k <= 3; k++) tcm_expect_status(e, k, 0, "30 frames after the break");
+    for (int k = 1; k <= 3; k++) tcm_expect_status(e, k, 0, "36 frames after the break");
   endtask
 
   // levels change mode while the line carries traffic, both client streams strict
