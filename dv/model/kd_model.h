@@ -268,15 +268,16 @@ int kd_frame_from_lanes(const uint16_t lanes[KD_M_LANE_WORDS * KD_M_LANES],
  * kd_tcm_inject_bip), BEI = violations of the paired level's latest qualified
  * frame, or BIAE while it accepts IAE, when the paired level is a sink (0000
  * otherwise), BDI while it is a sink with TSF and BDI_EN, and STAT 001, or 010
- * from the first word of a transmit break (break_word, 0 for a frame that is
- * in a break from its start) through the 16th frame after the last frame of
- * the break.
+ * in 16 frames from the start of a transmit break (break_start, the word of the
+ * frame at which it starts, or -1), beginning with this frame for a field after
+ * that word and with the next one otherwise. Reset starts a break at frame 0.
  *
  * Sink and monitor, on qualified frames only (kd_tcm_rx_skip marks the next
  * frame unqualified, kd_tcm_rx_loss holds LOF, LOM or lane alignment loss):
  * BIP-8 violations counted unless the BIP history crosses an unqualified frame
  * or LTC, AIS, LCK or OCI is accepted; far-end BEI 1-8 counted unless BIAE is
- * declared, nor while LTC, AIS, LCK or OCI is; BIAE after 3 frames of 1011
+ * declared, nor while LTC, AIS, LCK or OCI is (by the state before the frame,
+ * as for BIP-8); BIAE after 3 frames of 1011
  * (and cleared after 3 without); BDI after
  * 5 equal frames; STAT after 3 equal frames. A sink zeroes its three bytes
  * toward the client. A level that starts checking starts from STAT 001.
@@ -362,7 +363,7 @@ long kd_tcm_count(int handle, int k, int which);
 int kd_tcm_tti_status(int handle, int layer);
 int kd_tcm_ais_request(int handle);
 int kd_tcm_expected_violations(int injections);
-void kd_tcm_tx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES], int break_word);
+void kd_tcm_tx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES], int break_start);
 int kd_tcm_rx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES]);
 int kd_tcm_field_pos(int k);
 int kd_tti_pos(int layer);

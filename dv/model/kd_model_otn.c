@@ -298,6 +298,7 @@ int kd_tx_frame(int handle, const uint8_t client[KD_M_FRAME_BYTES], int sm_bei, 
         tx->in_break = 0;
     }
     int ais_from = tx->in_break ? 0 : -1;
+    int break_start = break_word >= 0 && !tx->in_break ? break_word : -1;
     if (break_word >= 0) {
         tx->in_break = 1;
         ais_from = break_word;
@@ -366,7 +367,7 @@ int kd_tx_frame(int handle, const uint8_t client[KD_M_FRAME_BYTES], int sm_bei, 
 
     /* level sources see the frame as it leaves the SM stage */
     if (tx_tcm[handle] > 0)
-        kd_tcm_tx_frame(tx_tcm[handle] - 1, frame, ais_from);
+        kd_tcm_tx_frame(tx_tcm[handle] - 1, frame, break_start);
 
     /* FEC, then scrambling */
     for (int r = 0; r < KD_M_ROWS; r++)

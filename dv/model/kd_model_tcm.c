@@ -9,12 +9,12 @@
 
 /* first byte of each level's field, TCM1 first */
 static const int field_pos[KD_TCM_LEVELS] = {
-    2 * ROW + 6, 2 * ROW + 3, 2 * ROW + 0, ROW + 9, ROW + 6, ROW + 3,
+    2 * ROW + 6, 2 * ROW + 3, 2 * ROW + 0, ROW + 10, ROW + 7, ROW + 4,
 };
 
 /* trail trace byte of each receive layer: SM, PM, TCM1..TCM6 */
 static const int tti_pos[KD_TTI_LAYERS] = {
-    7, 2 * ROW + 9, 2 * ROW + 6, 2 * ROW + 3, 2 * ROW + 0, ROW + 9, ROW + 6, ROW + 3,
+    7, 2 * ROW + 9, 2 * ROW + 6, 2 * ROW + 3, 2 * ROW + 0, ROW + 10, ROW + 7, ROW + 4,
 };
 
 struct kd_tcm_level {
@@ -27,6 +27,7 @@ struct kd_tcm_level {
 
     /* source */
     int inject;
+    int iae_left;
     int dm_value;
 
     /* delay measurement */
@@ -77,7 +78,6 @@ struct kd_tcm {
     /* transmit side */
     uint8_t tx_bip[2];
     int tx_frames;
-    int iae_left;
 
     /* receive side */
     uint8_t rx_bip[2];
@@ -130,8 +130,11 @@ void kd_tcm_reset(int handle)
     memset(tcm, 0, sizeof *tcm);
     memcpy(tcm->tx_table, tx_table, sizeof tx_table);
     memcpy(tcm->exp_table, exp_table, sizeof exp_table);
-    for (int k = 0; k < KD_TCM_LEVELS; k++)
+    /* the first word after reset starts a break */
+    for (int k = 0; k < KD_TCM_LEVELS; k++) {
         tcm->level[k].stat_accepted = tcm->level[k].stat_last = KD_STAT_IN_USE;
+        tcm->level[k].iae_left = KD_TCM_IAE_FRAMES;
+    }
     tcm->last_mfas = -1;
 }
 
@@ -325,19 +328,12 @@ int kd_tcm_expected_violations(int injections)
 /* ---------------------------------------------------------------------------
  * Transmit: the in-line stage after the security layer and SM insertion
  * ------------------------------------------------------------------------- */
-void kd_tcm_tx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES], int break_word)
+void kd_tcm_tx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES], int break_start)
 {
     struct kd_tcm *tcm = tcm_get(handle);
     uint8_t mfas = frame[6];
     uint8_t bip = kd_bip8(frame);
     uint8_t prev2 = tcm->tx_frames >= 2 ? tcm->tx_bip[0] : 0;
-
-    /* IAE from the first flagged word through the 16th frame after the last flagged frame */
-    int iae_before = tcm->iae_left > 0;
-    if (break_word >= 0)
-        tcm->iae_left = KD_TCM_IAE_FRAMES;
-    else if (tcm->iae_left > 0)
-        tcm->iae_left--;
 
     /* trail trace byte of SM from the transmit table */
     frame[tti_pos[0]] = tcm->tx_valid[0] ? tcm->tx_table[0][mfas & 63] : 0;
@@ -364,12 +360,21 @@ void kd_tcm_tx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES], int break_word
         }
 
         if (!lv->tx_mode) {
-            lv->inject = 0;
+            if (lv->iae_left > 0)
+                lv->iae_left--;
+            if (break_start >= 0)
+                lv->iae_left = KD_TCM_IAE_FRAMES;
             continue;
         }
+        /* 16 STAT bytes of 010 from a break start, in this frame when the field follows it */
         int field_word = k >= 3 ? 102 : 204;
-        int stat = iae_before || (break_word >= 0 && break_word <= field_word) ? KD_STAT_IAE
-                                                                               : KD_STAT_IN_USE;
+        if (break_start >= 0 && field_word >= break_start)
+            lv->iae_left = KD_TCM_IAE_FRAMES;
+        int stat = lv->iae_left > 0 ? KD_STAT_IAE : KD_STAT_IN_USE;
+        if (lv->iae_left > 0)
+            lv->iae_left--;
+        if (break_start >= 0 && field_word < break_start)
+            lv->iae_left = KD_TCM_IAE_FRAMES;
         int bei = 0;
         if (lv->rx_mode == KD_TCM_SINK)
             bei = lv->stat_accepted == KD_STAT_IAE ? KD_BIAE : lv->violations;
@@ -494,15 +499,15 @@ int kd_tcm_rx_frame(int handle, uint8_t frame[KD_M_FRAME_BYTES])
                 lv->near_bip += lv->violations;
             }
 
-            /* BEI, BIAE and BDI */
+            /* BEI, BIAE and BDI, counted by the state before this frame */
             int bei = field[2] >> 4;
+            if (!lv->biae && !stat_defect(lv->stat_accepted) && bei <= 8)
+                lv->far_bei += bei;
             lv->biae_run = (bei == KD_BIAE) == lv->biae ? 0 : lv->biae_run + 1;
             if (lv->biae_run >= KD_TCM_PERSIST) {
                 lv->biae = !lv->biae;
                 lv->biae_run = 0;
             }
-            if (!lv->biae && !stat_defect(lv->stat_accepted) && bei <= 8)
-                lv->far_bei += bei;
             int bdi = field[2] >> 3 & 1;
             lv->bdi_run = bdi == lv->bdi_last ? lv->bdi_run + 1 : 1;
             lv->bdi_last = bdi;

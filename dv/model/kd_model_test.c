@@ -465,6 +465,21 @@ static void edit_stat(uint8_t *client, int frame)
     }
 }
 
+/* word and byte of every field in the interface specification */
+static void test_tcm_positions(void)
+{
+    static const int word_byte[KD_TCM_LEVELS][2] = {
+        {204, 6}, {204, 3}, {204, 0}, {102, 10}, {102, 7}, {102, 4},
+    };
+    for (int k = 1; k <= KD_TCM_LEVELS; k++) {
+        int pos = word_byte[k - 1][0] * KD_M_WORD_BYTES + word_byte[k - 1][1];
+        CHECK(kd_tcm_field_pos(k) == pos, "TCM%d at byte %d, word %d byte %d is %d", k,
+              kd_tcm_field_pos(k), word_byte[k - 1][0], word_byte[k - 1][1], pos);
+        CHECK(kd_tti_pos(k + 1) == pos, "TCM%d trace byte at %d", k, kd_tti_pos(k + 1));
+    }
+    CHECK(kd_tti_pos(0) == 7 && kd_tti_pos(1) == 204 * KD_M_WORD_BYTES + 9, "SM or PM trace byte");
+}
+
 static void test_tcm_source(void)
 {
     static uint8_t client[KD_M_FRAME_BYTES], otu[KD_M_FRAME_BYTES];
@@ -498,7 +513,9 @@ static void test_tcm_source(void)
               TCM_FIELD(otu, 1)[1], sm_bip);
         CHECK(TCM_FIELD(otu, 3)[1] == (uint8_t)(sm_bip ^ (n == 10 ? 0xFF : 0)),
               "frame %d TCM3 BIP-8 %02x, SM %02x", n, TCM_FIELD(otu, 3)[1], sm_bip);
-        CHECK(TCM_FIELD(otu, 1)[2] == 0x01 && TCM_FIELD(otu, 3)[2] == 0x01,
+        /* reset starts a break, so the first 16 frames carry IAE */
+        uint8_t byte3 = n < KD_TCM_IAE_FRAMES ? 0x02 : 0x01;
+        CHECK(TCM_FIELD(otu, 1)[2] == byte3 && TCM_FIELD(otu, 3)[2] == byte3,
               "frame %d byte 3 %02x %02x", n, TCM_FIELD(otu, 1)[2], TCM_FIELD(otu, 3)[2]);
         for (int k = 1; k <= KD_TCM_LEVELS; k++)
             if (k != 1 && k != 3)
@@ -509,14 +526,14 @@ static void test_tcm_source(void)
               "PM&TCM or TCM ACT changed in pass mode");
     }
 
-    /* a jump to MFAS[3:0] = 5: the break runs to the SMF start, 11 frames, then 16 more */
+    /* a jump to MFAS[3:0] = 5: 16 frames of IAE from the start of the break */
     uint8_t mfas = (uint8_t)(200 + 70);
     for (int n = 0; n < 36; n++, mfas++) {
         if (n == 2)
             mfas += 5;
         make_client(client, mfas, pm_hist);
         kd_tx_frame(tx, client, 0, 0, -1, otu, NULL);
-        int want = n >= 2 && n < 2 + 11 + 16 ? KD_STAT_IAE : KD_STAT_IN_USE;
+        int want = n >= 2 && n < 2 + KD_TCM_IAE_FRAMES ? KD_STAT_IAE : KD_STAT_IN_USE;
         CHECK((TCM_FIELD(otu, 1)[2] & 7) == want, "frame %d after the break STAT %d", n,
               TCM_FIELD(otu, 1)[2] & 7);
     }
@@ -1273,6 +1290,7 @@ int main(int argc, char **argv)
     test_link();
     test_tx_rules();
     test_assoc();
+    test_tcm_positions();
     test_tcm_source();
     test_tcm_link();
     test_tcm_delay();

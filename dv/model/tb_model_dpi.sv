@@ -174,11 +174,14 @@ module tb_model_dpi;
     end
     expect_true($sformatf("tcm count %0d", kd_m_tcm_count(tcm_b, 1, KD_TCM_COUNT_BIP)),
                 kd_m_tcm_count(tcm_b, 1, KD_TCM_COUNT_BIP) == kd_m_tcm_expected_violations(1));
-    expect_true("tcm status", kd_m_tcm_status(tcm_b, 1) == 0 && kd_m_tcm_ais_request(tcm_b) == 0);
+    // reset starts a transmit break, so the sink has accepted IAE, which is no trail signal fail
+    expect_true($sformatf("tcm status %03x", kd_m_tcm_status(tcm_b, 1)),
+                kd_m_tcm_status(tcm_b, 1) == (1 << KD_TCM_ST_IAE) &&
+                kd_m_tcm_ais_request(tcm_b) == 0);
     kd_m_tcm_rx_loss(tcm_b, 1);
     kd_m_tcm_rx_skip(tcm_b);
     void'(kd_m_rx_frame(rx, line, client, info));
-    expect_true("tcm loss", kd_m_tcm_status(tcm_b, 1) == (1 << KD_TCM_ST_TSF) &&
+    expect_true("tcm loss", kd_m_tcm_status(tcm_b, 1) == (1 << KD_TCM_ST_IAE | 1 << KD_TCM_ST_TSF) &&
                 info[KD_RX_AIS] == 1 && kd_m_tcm_tti_status(tcm_b, 2) == 0);
     kd_m_tcm_config(tcm_a, 2, 0, 0, KD_DM_ORIGINATE, 0, 0, 0, 0);
     kd_m_tcm_layer_config(tcm_a, 0, 0, 0);
