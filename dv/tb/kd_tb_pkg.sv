@@ -35,9 +35,9 @@ package kd_tb_pkg;
       2 * ROW_BYTES + 6,
       2 * ROW_BYTES + 3,
       2 * ROW_BYTES + 0,
-      ROW_BYTES + 9,
-      ROW_BYTES + 6,
-      ROW_BYTES + 3
+      ROW_BYTES + 10,
+      ROW_BYTES + 7,
+      ROW_BYTES + 4
   };
 
   localparam int SOH_POS[10] = '{

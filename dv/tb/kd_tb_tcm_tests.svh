@@ -106,6 +106,10 @@
 
   // settings ahead of reset: levels, traces, channels and a short window
   task automatic tcm_setup();
+    for (int k = 1; k <= 6; k++)
+      if (TCM_POS[k-1] != kd_m_tcm_field_pos(k))
+        $fatal(1, "TCM%0d at byte %0d in the bench and %0d in the model", k, TCM_POS[k-1],
+               kd_m_tcm_field_pos(k));
     frames_wanted = 32;
     smf_wanted = 2;
     tb_otne.u_ch_ab.randomize_lanes(60, 1, 1);
@@ -505,7 +509,7 @@
     tb_otne.u_gen_a.source.mfas = jump_to;
     $display("TCM: A's client jumps to MFAS %02x at cycle %0d", jump_to, tb_otne.cycle);
 
-    // STAT 010 lasts the break and 16 frames more, so both ends show it within 30 frames
+    // STAT 010 lasts 16 frames, so both ends show it within 30 frames
     for (int n = 0; n < 30; n++) begin
       tcm_frames(1);
       for (int k = 1; k <= 3; k++) begin
@@ -521,19 +525,17 @@
         end
       end
     end
-    // the break runs from the jump to the next SMF start, and STAT 010 16 frames beyond it
+    // STAT 010 in 16 frames from the start of the break
     for (int k = 1; k <= 3; k++) begin
-      int break_frames = SMF_FRAMES - jump_to % SMF_FRAMES;
       bit sink = tcm_rx_mode[1][k-1] == KD_TCM_SINK;
       if (!seen_iae[k-1]) fail($sformatf("B TCM%0d never showed IAE after A's transmit break", k));
       if (seen_biae[k-1] != sink)
         fail($sformatf("A TCM%0d %s BIAE after A's transmit break, B's level being a %s", k,
                        seen_biae[k-1] ? "showed" : "never showed", sink ? "sink" : "monitor"));
-      if (tcm_iae_frames[0][k-1] - iae_before[k-1] != break_frames + KD_TCM_IAE_FRAMES)
+      if (tcm_iae_frames[0][k-1] - iae_before[k-1] != KD_TCM_IAE_FRAMES)
         fail($sformatf(
-             "A's line carried STAT 010 on TCM%0d in %0d frames, the specification %0d (%0d of break and %0d after)",
-             k, tcm_iae_frames[0][k-1] - iae_before[k-1], break_frames + KD_TCM_IAE_FRAMES,
-             break_frames, KD_TCM_IAE_FRAMES));
+             "A's line carried STAT 010 on TCM%0d in %0d frames after a break, the specification %0d",
+             k, tcm_iae_frames[0][k-1] - iae_before[k-1], KD_TCM_IAE_FRAMES));
     end
     tcm_frames(6);
     for (int e = 0; e < 2; e++)
