@@ -71,6 +71,10 @@ module kd_tb_line_mon #(
 
   bit armed = 0;
 
+  // overhead of every frame, kept while oh_logging is set, for the TCM tests to take
+  bit oh_logging = 0;
+  kd_line_oh oh_log[$];
+
   // frame log for the break checks: MFAS, ODU-AIS, and the 10 security overhead bytes
   bit log_frames = 0;
   int log_mfas[$];
@@ -531,6 +535,17 @@ module kd_tb_line_mon #(
       log_mfas.push_back(f[MFAS_POS]);
       log_ais.push_back(is_filled(f, 8'hFF));
       for (int i = 0; i < 10; i++) log_soh.push_back(f[SOH_POS[i]]);
+    end
+
+    if (oh_logging) begin
+      kd_line_oh record = new();
+      record.serial = f[STREAM_POS] == 8'hA0 + STREAM ? get_serial(f) : -1;
+      record.mfas = f[MFAS_POS];
+      record.oh[SM_TTI_POS] = f[SM_TTI_POS];
+      record.oh[SM_BIP_POS] = f[SM_BIP_POS];
+      for (int r = 1; r < 3; r++)
+      for (int rb = 0; rb < 16; rb++) record.oh[r*ROW_BYTES+rb] = f[r*ROW_BYTES+rb];
+      oh_log.push_back(record);
     end
 
     // which client frame this is

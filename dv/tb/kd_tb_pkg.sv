@@ -135,6 +135,14 @@ package kd_tb_pkg;
 
   kd_tcm_path tcm_paths[3];
 
+  // SM TTI and BIP-8 and rows 2 and 3 up to column 16 of one line frame, also of a frame that
+  // carries no client frame (ODU-AIS after a break or ODU-LCK)
+  class kd_line_oh;
+    int serial;
+    byte unsigned mfas;
+    byte unsigned oh[int];
+  endclass
+
   function automatic kd_tcm_path get_tcm_path(int stream);
     if (tcm_paths[stream] == null) tcm_paths[stream] = new();
     return tcm_paths[stream];

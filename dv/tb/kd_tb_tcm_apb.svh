@@ -81,24 +81,42 @@
     tcm_write(is_a, TCM_CTRL1 + 4 * (k - 1), value);
   endtask
 
+  // A window command must not slip between the writes and the command of a key load on the same
+  // bus, so each one holds the master's sequence lock as a key load does.
+  task automatic tcm_lock(input bit is_a, input bit take);
+    if (is_a) begin
+      if (take) tb_otne.u_apb_a.sequence_lock.get(1);
+      else tb_otne.u_apb_a.sequence_lock.put(1);
+    end else begin
+      if (take) tb_otne.u_apb_b.sequence_lock.get(1);
+      else tb_otne.u_apb_b.sequence_lock.put(1);
+    end
+  endtask
+
   // one byte of a table through the window, then the table's valid bit
   task automatic tti_write(input bit is_a, input int tti_table, input int layer, input int index,
                            input byte unsigned value);
+    tcm_lock(is_a, 1);
     tcm_write(is_a, TTI_ADDR, (tti_table << TTI_TABLE) | (layer << TTI_LAYER) | (index << TTI_BYTE));
     tcm_write(is_a, TTI_WDATA, value);
     tcm_command(is_a, CMD_TTI_WRITE);
+    tcm_lock(is_a, 0);
   endtask
 
   task automatic tti_validate(input bit is_a, input int tti_table, input int layer, input bit valid);
+    tcm_lock(is_a, 1);
     tcm_write(is_a, TTI_ADDR, (tti_table << TTI_TABLE) | (layer << TTI_LAYER));
     tcm_command(is_a, valid ? CMD_TTI_VALIDATE : CMD_TTI_INVALIDATE);
+    tcm_lock(is_a, 0);
   endtask
 
   task automatic tti_read(input bit is_a, input int tti_table, input int layer, input int index,
                           output logic [31:0] value);
+    tcm_lock(is_a, 1);
     tcm_write(is_a, TTI_ADDR, (tti_table << TTI_TABLE) | (layer << TTI_LAYER) | (index << TTI_BYTE));
     tcm_command(is_a, CMD_TTI_READ);
     tcm_read(is_a, TTI_RDATA, value);
+    tcm_lock(is_a, 0);
   endtask
 
   // per-level BIP-8 insertion, one for each level set in the mask (bit k-1)

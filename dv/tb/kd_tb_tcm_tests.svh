@@ -18,7 +18,6 @@
   // line check of the sourced fields
   bit tcm_line_check_on = 0;
   bit tcm_line_clean = 0;
-  int tcm_checked_serial[2] = '{-1, -1};
   int tcm_line_frames[2] = '{0, 0};
   int tcm_inserted[2][6];
   int tcm_iae_frames[2][6];
@@ -145,12 +144,9 @@
   endtask
 
   // sourced fields of one transmitted frame, against its SM BIP-8 and the transmit table
-  function automatic void tcm_check_frame(input int e, input kd_frame f);
-    byte unsigned mfas;
-    byte unsigned sm_bip;
-    if (f == null || !f.line_oh.exists(SM_BIP_POS)) return;
-    mfas = f.b[MFAS_POS];
-    sm_bip = f.line_oh[SM_BIP_POS];
+  function automatic void tcm_check_frame(input int e, input kd_line_oh f);
+    byte unsigned mfas = f.mfas;
+    byte unsigned sm_bip = f.oh[SM_BIP_POS];
     tcm_line_frames[e]++;
     for (int k = 0; k < 6; k++) begin
       int pos = TCM_POS[k];
@@ -159,13 +155,13 @@
       byte unsigned byte3;
       byte unsigned want_tti;
       if (tcm_tx_mode[e][k] != KD_TCM_SOURCE) continue;
-      tti = f.line_oh[pos];
-      bip = f.line_oh[pos+1];
-      byte3 = f.line_oh[pos+2];
+      tti = f.oh[pos];
+      bip = f.oh[pos+1];
+      byte3 = f.oh[pos+2];
       want_tti = tcm_table_valid[e][k] ? tcm_table[e][k][mfas[5:0]] : 8'h00;
       if (tti != want_tti)
         fail($sformatf(
-             "%s line serial %0d MFAS %02x TCM%0d TTI %02x, expected %02x",
+             "%s line frame serial %0d MFAS %02x TCM%0d TTI %02x, expected %02x",
              TCM_END[e],
              f.serial,
              mfas,
@@ -192,21 +188,19 @@
     end
   endfunction
 
+  // every frame the line monitors decode, ODU-AIS and ODU-LCK frames included
   task automatic tcm_line_check();
+    tb_otne.u_mon_a.oh_logging = 1;
+    tb_otne.u_mon_b.oh_logging = 1;
     forever begin
       repeat (64) @(posedge tb_otne.clk);
-      for (int e = 0; e < 2; e++) begin
-        kd_store store = get_stream(e);
-        int last = e == 0 ? tb_otne.u_mon_a.last_serial : tb_otne.u_mon_b.last_serial;
-        if (!tcm_line_check_on || tcm_checked_serial[e] < 0 || last < tcm_checked_serial[e]) begin
-          tcm_checked_serial[e] = last;
-          continue;
-        end
-        while (tcm_checked_serial[e] < last) begin
-          tcm_checked_serial[e]++;
-          if (store.frames.exists(tcm_checked_serial[e]))
-            tcm_check_frame(e, store.frames[tcm_checked_serial[e]]);
-        end
+      while (tb_otne.u_mon_a.oh_log.size() > 0) begin
+        kd_line_oh record = tb_otne.u_mon_a.oh_log.pop_front();
+        if (tcm_line_check_on) tcm_check_frame(0, record);
+      end
+      while (tb_otne.u_mon_b.oh_log.size() > 0) begin
+        kd_line_oh record = tb_otne.u_mon_b.oh_log.pop_front();
+        if (tcm_line_check_on) tcm_check_frame(1, record);
       end
     end
   endtask
@@ -485,8 +479,9 @@
     tcm_expect_status(0, 3, 0, when);
     tcm_expect_alarms(alarms, when);
 
+    // B's TSF ends after 3 frames of 001 and A's BDI after 5 frames more, plus both pipelines
     tcm_provoke('{-1, -1, -1});
-    tcm_frames(8);
+    tcm_frames(12);
     for (int e = 0; e < 2; e++)
     for (int k = 1; k <= 3; k++) tcm_expect_status(e, k, 0, {when, ", cleared"});
     tcm_expect_client_ais(0, {when, ", cleared"});
