@@ -487,6 +487,31 @@
     tcm_expect_client_ais(0, {when, ", cleared"});
   endtask
 
+  // a sink that turns transparent drops its status and actions at once, and starts afresh when it
+  // turns back
+  task automatic tcm_sink_off();
+    logic [31:0] ltc = (1 << KD_TCM_ST_LTC) | (1 << KD_TCM_ST_TSF);
+    tcm_provoke('{KD_STAT_LTC, -1, -1});
+    tcm_frames(7);
+    tcm_expect_status(1, 1, ltc, "LTC on TCM1 before its sink turns transparent");
+    tcm_level(1, 1, KD_TCM_SOURCE, 0, 1, 1);
+    tcm_wait_config(0);
+    tcm_frames(2);
+    tcm_expect_status(1, 1, 0, "B's TCM1 sink turned transparent");
+    tcm_expect_client_ais(0, "B's TCM1 sink turned transparent");
+    tcm_frames(8);
+    tcm_expect_status(0, 1, 0, "B's TCM1 sink turned transparent, at A");
+
+    tcm_level(1, 1, KD_TCM_SOURCE, KD_TCM_SINK, 1, 1);
+    tcm_wait_config(0);
+    tcm_frames(5);
+    tcm_expect_status(1, 1, ltc, "B's TCM1 a sink again");
+    tcm_expect_client_ais(1, "B's TCM1 a sink again");
+    tcm_provoke('{-1, -1, -1});
+    tcm_frames(12);
+    for (int e = 0; e < 2; e++) tcm_expect_status(e, 1, 0, "LTC on TCM1 cleared");
+  endtask
+
   // a transmit break at A: IAE at B's levels, BIAE back at A's
   task automatic tcm_iae();
     logic [31:0] status;
@@ -582,6 +607,7 @@
     tcm_defect_round('{KD_STAT_AIS, KD_STAT_LCK, KD_STAT_OCI});
     tcm_defect_round('{KD_STAT_LCK, KD_STAT_OCI, KD_STAT_AIS});
     tcm_defect_round('{KD_STAT_OCI, KD_STAT_AIS, KD_STAT_LCK});
+    tcm_sink_off();
     tcm_iae();
     wait_link_up(200);
     tcm_mode_change();
