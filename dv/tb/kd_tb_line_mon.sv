@@ -71,6 +71,10 @@ module kd_tb_line_mon #(
 
   bit armed = 0;
 
+  // overhead of every frame, kept while oh_logging is set, for the TCM tests to take
+  bit oh_logging = 0;
+  kd_line_oh oh_log[$];
+
   // frame log for the break checks: MFAS, ODU-AIS, and the 10 security overhead bytes
   bit log_frames = 0;
   int log_mfas[$];
@@ -511,7 +515,8 @@ module kd_tb_line_mon #(
     bip_history[1] = bip;
     bip_frames++;
     for (int p = SM_TTI_POS; p < 14; p++)
-    if (p != SM_BIP_POS && f[p] != 0 && (strict || p != SM_BYTE3_POS))
+    if (p != SM_BIP_POS && f[p] != 0 && (strict || p != SM_BYTE3_POS) &&
+        !get_tcm_path(STREAM).line_owned(p))
       check_fail($sformatf("row 1 column %0d is %02x", p + 1, f[p]));
 
     // after an MFAS jump the tag due in frames 0 and 1 is no longer the one last computed
@@ -530,6 +535,17 @@ module kd_tb_line_mon #(
       log_mfas.push_back(f[MFAS_POS]);
       log_ais.push_back(is_filled(f, 8'hFF));
       for (int i = 0; i < 10; i++) log_soh.push_back(f[SOH_POS[i]]);
+    end
+
+    if (oh_logging) begin
+      kd_line_oh record = new();
+      record.serial = f[STREAM_POS] == 8'hA0 + STREAM ? get_serial(f) : -1;
+      record.mfas = f[MFAS_POS];
+      record.oh[SM_TTI_POS] = f[SM_TTI_POS];
+      record.oh[SM_BIP_POS] = f[SM_BIP_POS];
+      for (int r = 1; r < 3; r++)
+      for (int rb = 0; rb < 16; rb++) record.oh[r*ROW_BYTES+rb] = f[r*ROW_BYTES+rb];
+      oh_log.push_back(record);
     end
 
     // which client frame this is
@@ -554,11 +570,16 @@ module kd_tb_line_mon #(
         last_serial = serial;
         if (client.b[MFAS_POS] != f[MFAS_POS])
           check_fail($sformatf("serial %0d MFAS changed", serial));
+        client.line_oh.delete();
+        client.line_oh[SM_TTI_POS] = f[SM_TTI_POS];
+        client.line_oh[SM_BIP_POS] = f[SM_BIP_POS];
+        for (int r = 1; r < 3; r++)
+        for (int rb = 0; rb < 16; rb++) client.line_oh[r*ROW_BYTES+rb] = f[r*ROW_BYTES+rb];
         for (int r = 0; r < ROWS; r++)
         for (int rb = 0; rb < 16; rb++) begin
           int pos = r * ROW_BYTES + rb;
           if (r == 0 && rb < 14) continue;
-          if (is_soh(pos)) continue;
+          if (is_soh(pos) || get_tcm_path(STREAM).line_owned(pos)) continue;
           if (f[pos] != client.b[pos])
             check_fail($sformatf(
                        "serial %0d row %0d column %0d is %02x, client sent %02x",
