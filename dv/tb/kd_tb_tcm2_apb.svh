@@ -1,21 +1,10 @@
-// Register access for the TCM levels, delay measurement and the trail trace window
-// Included in kd_tb_tests. Every task takes the instance (1 for A, 0 for B).
+// Register access for delay measurement, the trail trace window and the table alarms
+// Included after kd_tb_tcm_apb.svh, whose register names it shares; 1 names instance A, 0 B.
 
 // register map
-localparam logic [11:0] TCM_CTRL1 = 12'h200;
-localparam logic [11:0] SM_TTI_CTRL = 12'h218;
-localparam logic [11:0] PM_TTI_CTRL = 12'h21C;
-localparam logic [11:0] TTI_ADDR = 12'h220;
-localparam logic [11:0] TTI_WDATA = 12'h224;
-localparam logic [11:0] TTI_RDATA = 12'h228;
-localparam logic [11:0] TTI_STATUS = 12'h22C;
-localparam logic [11:0] TCM_STATUS1 = 12'h230;
-localparam logic [11:0] DM_RESULT1 = 12'h250;
 localparam logic [11:0] TTI_ALARM = 12'h270;
 localparam logic [11:0] TTI_IRQ_EN = 12'h274;
-localparam logic [11:0] TCM_IRQ_EN = 12'h278;
 localparam logic [11:0] TCM_ALARM1 = 12'h280;
-localparam logic [11:0] CNT_TCM_BASE = 12'h300;
 
 // TCM_CTRLk, SM_TTI_CTRL and PM_TTI_CTRL fields
 localparam int TC_TX_MODE = 0;
@@ -69,10 +58,6 @@ localparam int TA_ECC_SINGLE = 8;
 localparam int TA_ECC_DOUBLE = 9;
 
 // CMD and INJECT additions
-localparam logic [31:0] CMD_TTI_WRITE = 32'h10;
-localparam logic [31:0] CMD_TTI_READ = 32'h20;
-localparam logic [31:0] CMD_TTI_VALIDATE = 32'h40;
-localparam logic [31:0] CMD_TTI_INVALIDATE = 32'h80;
 localparam logic [31:0] CMD_DM_START = 32'h400;
 localparam int CMD_DM_LEVEL = 12;
 localparam logic [31:0] INJ_TTI_ECC_SINGLE = 32'h800;
@@ -81,16 +66,6 @@ localparam logic [31:0] INJ_TTI_ECC_DOUBLE = 32'h1000;
 // counters after the release 1.0 bank: BIP and BEI per level, then the table SECDED counts
 localparam logic [11:0] CNT_TTI_ECC_CORR = CNT_TCM_BASE + 12'h030;
 localparam logic [11:0] CNT_TTI_ECC_UNCORR = CNT_TCM_BASE + 12'h034;
-
-task automatic tcm_write(input bit is_a, input logic [11:0] addr, input logic [31:0] value);
-  if (is_a) tb_otne.u_apb_a.write(addr, value);
-  else tb_otne.u_apb_b.write(addr, value);
-endtask
-
-task automatic tcm_read(input bit is_a, input logic [11:0] addr, output logic [31:0] value);
-  if (is_a) tb_otne.u_apb_a.read(addr, value);
-  else tb_otne.u_apb_b.read(addr, value);
-endtask
 
 task automatic tcm_transfer(input bit is_a, input bit write, input logic [11:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata, output bit err);
@@ -105,7 +80,7 @@ task automatic tcm_status_wait(input bit is_a, input logic [31:0] mask, input lo
 endtask
 
 // a window command or a start, with the bus held so no snapshot or key load comes between
-task automatic tcm_command(input bit is_a, input logic [31:0] value);
+task automatic window_command(input bit is_a, input logic [31:0] value);
   if (is_a) begin
     tb_otne.u_apb_a.sequence_lock.get(1);
     tb_otne.u_apb_a.command(value);
@@ -117,7 +92,7 @@ task automatic tcm_command(input bit is_a, input logic [31:0] value);
   end
 endtask
 
-task automatic tcm_inject(input bit is_a, input logic [31:0] value);
+task automatic inject_bits(input bit is_a, input logic [31:0] value);
   if (is_a) tb_otne.u_apb_a.inject(value);
   else tb_otne.u_apb_b.inject(value);
 endtask
@@ -160,13 +135,13 @@ task automatic tti_write_byte(input bit is_a, input int table_id, input int laye
                               input byte unsigned data);
   tcm_write(is_a, TTI_ADDR, tti_address(table_id, layer, index));
   tcm_write(is_a, TTI_WDATA, data);
-  tcm_command(is_a, CMD_TTI_WRITE);
+  window_command(is_a, CMD_TTI_WRITE);
 endtask
 
 task automatic tti_read_byte(input bit is_a, input int table_id, input int layer, input int index,
                              output logic [31:0] rdata);
   tcm_write(is_a, TTI_ADDR, tti_address(table_id, layer, index));
-  tcm_command(is_a, CMD_TTI_READ);
+  window_command(is_a, CMD_TTI_READ);
   tcm_read(is_a, TTI_RDATA, rdata);
 endtask
 
@@ -175,11 +150,6 @@ task automatic tti_write_layer(input bit is_a, input int table_id, input int lay
                                input byte unsigned trace[64]);
   int length = table_id == TABLE_EXPECTED ? 32 : 64;
   for (int i = 0; i < length; i++) tti_write_byte(is_a, table_id, layer, i, trace[i]);
-endtask
-
-task automatic tti_validate(input bit is_a, input int table_id, input int layer, input bit valid);
-  tcm_write(is_a, TTI_ADDR, tti_address(table_id, layer, 0));
-  tcm_command(is_a, valid ? CMD_TTI_VALIDATE : CMD_TTI_INVALIDATE);
 endtask
 
 // read a layer back, counting bytes that differ from trace and reads without VALID
@@ -208,7 +178,7 @@ endtask
 
 // delay measurement
 task automatic dm_start(input bit is_a, input int level);
-  tcm_command(is_a, CMD_DM_START | (level << CMD_DM_LEVEL));
+  window_command(is_a, CMD_DM_START | (level << CMD_DM_LEVEL));
 endtask
 
 // a start the register map must refuse with pslverr

@@ -1,7 +1,6 @@
 // Delay measurement, trail trace, table reset and ECC runs of the two-instance testbench
 `include "kd_tb_tcm2_apb.svh"
 
-localparam int PMTCM_POS = ROW_BYTES + 2;
 localparam int TCM_TTI_POS[6] = '{
     2 * ROW_BYTES + 6,
     2 * ROW_BYTES + 3,
@@ -26,10 +25,6 @@ task automatic tcm2_setup();
     tb_otne.u_ch_ab.randomize_lanes(60, 1, 1);
     tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
   end
-endtask
-
-task automatic tcm_frames(input int count);
-  repeat (count * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
 endtask
 
 function automatic bit dmt(input byte unsigned pmtcm, input int level);
@@ -261,14 +256,17 @@ function automatic int first_with(input int port, input longint since, input int
   return -1;
 endfunction
 
-// MFAS of consecutive frames at a port must step by one, which also checks the descrambling
+// MFAS of consecutive frames at a port must step by one, which also checks the descrambling;
+// fewer than three frames since count as wrong
 function automatic int mfas_steps_wrong(input int port, input longint since);
   int wrong = 0;
+  int steps = 0;
   for (int i = 1; i < port_log[port].size(); i++)
-  if (port_log[port][i-1].cycle >= since &&
-      port_log[port][i].mfas != 8'(port_log[port][i-1].mfas + 1))
-    wrong++;
-  return wrong;
+  if (port_log[port][i-1].cycle >= since) begin
+    steps++;
+    if (port_log[port][i].mfas != 8'(port_log[port][i-1].mfas + 1)) wrong++;
+  end
+  return steps < 2 ? 1 : wrong;
 endfunction
 
 // Delay measurement figure
@@ -593,7 +591,6 @@ bit trace_check_on[2];
 int last_line_mfas[2] = '{-1, -1};
 bit pm_trace_on[2];
 byte unsigned pm_trace[2][64];
-bit client_field_zero[2][6];
 
 function automatic void make_trace(output byte unsigned trace[64], input int seed_layer,
                                    input bit is_a);
@@ -613,16 +610,13 @@ function automatic int layer_pos(input int layer);
   return TCM_TTI_POS[layer-2];
 endfunction
 
-// A client frame is patched when it starts, long before its second row leaves, and the
-// scoreboards read the same frame object, so they expect the patched bytes.
+// A client frame is patched when it starts, long before its third row leaves, and the
+// scoreboards read the same frame object, so they expect the patched byte.
 function automatic void patch_client_frame(input bit is_a, kd_frame frame);
   if (pm_trace_on[is_a]) frame.b[PM_TTI_POS] = pm_trace[is_a][frame.b[MFAS_POS]&63];
-  for (int level = 1; level <= 6; level++)
-  if (client_field_zero[is_a][level-1])
-    for (int i = 0; i < 3; i++) frame.b[TCM_TTI_POS[level-1]+i] = 0;
 endfunction
 
-// the client of one end sends a PM trace and zeros in chosen TCM fields
+// the client of one end sends a PM trace
 task automatic patch_clients();
   kd_frame last_a = null;
   kd_frame last_b = null;
@@ -767,7 +761,7 @@ function automatic logic [7:0] tim_planned(input bit is_a);
   return due;
 endfunction
 
-// TIM follows a change at the next acceptance, so up to two multiframes
+// TIM follows a change at the next acceptance, at most 65 frames after the change has landed
 task automatic wait_tim(input int max_frames, input string what);
   logic [31:0] status_a;
   logic [31:0] status_b;
@@ -859,7 +853,7 @@ task automatic tti_test();
   for (int is_a = 0; is_a < 2; is_a++)
     for (int layer = LAYER_SM; layer <= LAYER_PM; layer++)
       layer_tim_config(is_a, layer, 0, tim_plan[is_a][layer].mode);
-  wait_tim(2 * 64 + 16, "SM and PM in their second modes");
+  wait_tim(68, "SM and PM in their second modes");
 
   // no action was on, so no ODU-AIS and no BDI came from any of these
   if (tb_otne.u_sb_ab.ais_frames + tb_otne.u_sb_ba.ais_frames != ais_before)
@@ -968,7 +962,7 @@ task automatic tti_reset_test();
   tb_otne.a_management_reset <= 0;
   tcm_transfer(1, 1, TTI_ADDR, tti_address(TABLE_TX, LAYER_SM, 3), rdata, err);
   if (err) fail("TTI_ADDR write refused as the first access after A's management reset");
-  tcm_command(1, CMD_TTI_READ);
+  window_command(1, CMD_TTI_READ);
   tcm_read(1, TTI_RDATA, rdata);
   if (rdata[7:0] != tx_trace[1][LAYER_SM][3] || !rdata[8] || rdata[9])
     fail($sformatf(
@@ -1170,7 +1164,7 @@ task automatic live_word_error(input bit double, input int word, input string wh
   logic [31:0] rdata;
   int far_from = (3 * word + 24) % 64;
   tti_ecc_counts(1, corr, uncorr);
-  tcm_inject(1, double ? INJ_TTI_ECC_DOUBLE : INJ_TTI_ECC_SINGLE);
+  inject_bits(1, double ? INJ_TTI_ECC_DOUBLE : INJ_TTI_ECC_SINGLE);
 
   // the write and the repair both land far from the word's frames, so exactly 3 fetches fall between
   wait_line_mfas(1, far_from);
@@ -1206,7 +1200,7 @@ task automatic tti_ecc_test();
   tcm_write(1, TTI_ALARM, 32'h300);
 
   // single error in word 0: two reads and the next write's read find it, then it is gone
-  tcm_inject(1, INJ_TTI_ECC_SINGLE);
+  inject_bits(1, INJ_TTI_ECC_SINGLE);
   spare[1] ^= 8'h5A;
   tti_write_byte(1, TABLE_TX, 7, 1, spare[1]);
   for (int i = 0; i < 2; i++) begin
@@ -1221,7 +1215,7 @@ task automatic tti_ecc_test();
 
   // double error in word 0: every read uncorrectable until all three bytes are written again
   tti_ecc_counts(1, corr, uncorr);
-  tcm_inject(1, INJ_TTI_ECC_DOUBLE);
+  inject_bits(1, INJ_TTI_ECC_DOUBLE);
   tti_write_byte(1, TABLE_TX, 7, 0, spare[0]);
   for (int i = 0; i < 3; i++) begin
     tti_read_byte(1, TABLE_TX, 7, i, rdata);
@@ -1292,18 +1286,24 @@ task automatic tti_mfas_jump_test();
 endtask
 
 // recovery with every level sourced at A and sunk at B (+TCM_LEVELS on test-tb-recovery)
-// A's client sends zeros in the TCM fields, so B's sinks give its client the frame as sent.
+// The scoreboards learn the levels through the stream's TCM path, and B's receiver model sinks them
+// too, so every check of the recovery run stands as it is.
 task automatic tcm2_recovery_levels();
+  kd_tcm_path path = get_tcm_path(0);
+  int model = kd_m_tcm_new();
+  kd_m_rx_attach_tcm(tb_otne.u_mon_a.rx_model, model);
   start_trace_tasks();
-  client_field_zero[1] = '{1, 1, 1, 1, 1, 1};
-  tcm_frames(2);
   source_trace(1, LAYER_SM);
   for (int level = 1; level <= 6; level++) begin
     source_trace(1, level + 1);
     tx_level_sourced[1][level+1] = 1;
     level_config(1, level, level_ctrl(1, RX_TRANSPARENT, DM_PASS, 0, 0, 0, TIM_OFF));
     level_config(0, level, level_ctrl(0, RX_SINK, DM_PASS, 1, 1, 0, TIM_OFF));
+    kd_m_tcm_config(model, level, 0, RX_SINK, DM_PASS, 1, 1, 0, 0);
   end
+  path.source = 6'h3F;
+  path.sink = 6'h3F;
+  path.sm_trace = 1;
   trace_check_on[1] = 1;
   $display("levels 1 to 6 sourced at A and sunk at B from cycle %0d", tb_otne.cycle);
   tcm_frames(8);
