@@ -1093,6 +1093,7 @@ module kd_tb_tests;
   `include "kd_tb_regs_test.svh"
   `include "kd_tb_hazard_tests.svh"
   `include "kd_tb_tcm_tests.svh"
+  `include "kd_tb_tcm2_tests.svh"
 
   function automatic int total_errors();
     return errors + tb_otne.u_sb_ab.errors + tb_otne.u_sb_ba.errors + tb_otne.u_sb_ab.model_errors +
@@ -1187,6 +1188,7 @@ module kd_tb_tests;
         tb_otne.u_ch_ba.identity();
       end
       "tcm-levels", "tcm-defects": tcm_setup();
+      "tcm-dm", "tcm-dm-cut", "tti", "tti-reset", "tti-ecc", "tti-mfas-jump": tcm2_setup();
       default: $fatal(1, "unknown test %s", test);
     endcase
 
@@ -1295,6 +1297,7 @@ module kd_tb_tests;
       if (test == "recovery") begin
         void'($value$plusargs("PHASE_FIRST=%d", phase_first));
         void'($value$plusargs("PHASE_COUNT=%d", phase_count));
+        if ($test$plusargs("TCM_LEVELS")) tcm2_recovery_levels();
         open_window();
         recovery_sweep(phase_first, phase_count);
         repeat (8 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
@@ -1322,6 +1325,7 @@ module kd_tb_tests;
       if (test inside {"dreset-config", "sec-ecc", "lane-slip", "skew-excursion"}) run_release_test();
       if (test inside {"slot-drain", "key-tables", "dly-break", "slip-series"}) run_hazard_test();
       if (tcm_owns(test)) run_tcm_test();
+      if (tcm2_owns(test)) run_tcm2_test();
       if (test == "campaign") begin
         void'($value$plusargs("FAULTS=%d", campaign_faults));
         open_window();

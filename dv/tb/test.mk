@@ -82,6 +82,23 @@ test-regs-header:
 $(eval $(call kd_tb_test,tcm-levels,61,+TEST=tcm-levels,))
 $(eval $(call kd_tb_test,tcm-defects,62,+TEST=tcm-defects,))
 
+# Delay measurement through line delays of 0, 1 and 100 frames each way, with both ends measuring and
+# starts refused while one runs, and a lane cut at each end during a measurement. The limit of
+# 65,535 frames is not run: it takes 26 million cycles, hours of simulation.
+$(eval $(call kd_tb_test,tcm-dm,71,+TEST=tcm-dm,))
+$(eval $(call kd_tb_test,tcm-dm-cut,72,+TEST=tcm-dm-cut,))
+
+# Trail traces: TIM in every compare mode with its actions, table ECC, client MFAS jumps, and the
+# resets. tti-reset resets A's management domain, then B's and A's datapaths, and like every run
+# here keeps the random start state of the registers and RAMs across them.
+$(eval $(call kd_tb_test,tti,73,+TEST=tti,))
+$(eval $(call kd_tb_test,tti-reset,74,+TEST=tti-reset,))
+$(eval $(call kd_tb_test,tti-ecc,75,+TEST=tti-ecc,))
+$(eval $(call kd_tb_test,tti-mfas-jump,76,+TEST=tti-mfas-jump,))
+
+# recovery with every level sourced at A and sunk at B, over four return phases
+$(eval $(call kd_tb_test,recovery-tcm,77,+TEST=recovery +TCM_LEVELS +PHASE_FIRST=12 +PHASE_COUNT=4,+PHASE_COUNT=1))
+
 # STATUS on edges 3 and 4 after a management reset, with both busy bits set there
 TESTS += test-tb-regs-presetn-status
 .PHONY: test-tb-regs-presetn-status
