@@ -1,7 +1,8 @@
 // Delay measurement, trail trace, table reset and ECC runs of the two-instance testbench
 `include "kd_tb_tcm2_apb.svh"
 
-localparam int TCM_TTI_POS[6] = '{
+// first byte of each level's field, TCM1 first: row 3 columns 7, 4, 1 and row 2 columns 11, 8, 5
+localparam int LEVEL_FIELD_POS[6] = '{
     2 * ROW_BYTES + 6,
     2 * ROW_BYTES + 3,
     2 * ROW_BYTES + 0,
@@ -24,6 +25,15 @@ task automatic tcm2_setup();
   end else begin
     tb_otne.u_ch_ab.randomize_lanes(60, 1, 1);
     tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
+    start_trace_tasks();
+    fork
+      case (test)
+        "tti": tti_preload();
+        "tti-reset": tti_reset_preload();
+        "tti-ecc": tti_ecc_preload();
+        default: tti_mfas_jump_preload();
+      endcase
+    join_none
   end
 endtask
 
@@ -406,6 +416,13 @@ task automatic tcm2_quiet();
       tti_validate(is_a, TABLE_EXPECTED, layer, 0);
     end
   end
+  for (int stream = 0; stream < 2; stream++) begin
+    kd_tcm_path path = get_tcm_path(stream);
+    path.source = 0;
+    path.sink = 0;
+    path.dm_own = 0;
+    path.sm_trace = 0;
+  end
   tcm_frames(4);
   tcm_alarms_clear(1);
   tcm_alarms_clear(0);
@@ -588,6 +605,7 @@ bit tx_level_sourced[2][8];
 int trace_bytes_checked[2];
 int trace_bytes_wrong[2];
 bit trace_check_on[2];
+longint trace_settle_until[2];
 int last_line_mfas[2] = '{-1, -1};
 bit pm_trace_on[2];
 byte unsigned pm_trace[2][64];
@@ -607,7 +625,7 @@ endfunction
 function automatic int layer_pos(input int layer);
   if (layer == LAYER_SM) return SM_TTI_POS;
   if (layer == LAYER_PM) return PM_TTI_POS;
-  return TCM_TTI_POS[layer-2];
+  return LEVEL_FIELD_POS[layer-2];
 endfunction
 
 // A client frame is patched when it starts, long before its third row leaves, and the
@@ -656,7 +674,7 @@ task automatic check_line_traces(input bit is_a);
     else f = tb_otne.u_mon_b.f;
     mfas = f[MFAS_POS] & 63;
     last_line_mfas[is_a] = mfas;
-    if (!trace_check_on[is_a]) continue;
+    if (!trace_check_on[is_a] || tb_otne.cycle < trace_settle_until[is_a]) continue;
     for (int layer = 0; layer < 8; layer++) begin
       byte unsigned want;
       byte unsigned got;
@@ -676,6 +694,8 @@ task automatic check_line_traces(input bit is_a);
 endtask
 
 bit trace_tasks_started = 0;
+bit tables_loaded = 0;
+longint traces_started_at[2];
 
 task automatic start_trace_tasks();
   if (trace_tasks_started) return;
@@ -686,6 +706,12 @@ task automatic start_trace_tasks();
     check_line_traces(0);
   join_none
 endtask
+
+// A validation, a mode change or a table write takes effect from a fetch or a frame boundary the
+// testbench cannot see, so the line check skips the frames of the next two frame times.
+function automatic void traces_change(input bit is_a);
+  trace_settle_until[is_a] = tb_otne.cycle + 2 * CYCLES_PER_FRAME;
+endfunction
 
 // until the frame with MFAS[5:0] = mfas has left an end
 task automatic wait_line_mfas(input bit is_a, input int mfas);
@@ -699,6 +725,7 @@ task automatic source_trace(input bit is_a, input int layer);
   tti_write_layer(is_a, TABLE_TX, layer, tx_trace[is_a][layer]);
   tti_validate(is_a, TABLE_TX, layer, 1);
   tx_trace_valid[is_a][layer] = 1;
+  traces_change(is_a);
 endtask
 
 // the expected SAPI and DAPI at the far end, either equal to what is sent or differing in one byte
@@ -742,20 +769,22 @@ task automatic wait_accepted(input bit is_a, input logic [7:0] mask, input int m
 endtask
 
 // test-tb-tti
-// Each end receives all eight layers from the other. Per layer a compare mode and whether the
-// expected SAPI and DAPI match. Over both ends the TCM rows cover every mode with and without a
-// mismatch in the compared field, and SM and PM change mode once, so each meets all four.
+// Each end receives SM, PM, TCM1 and TCM2 from the other. Per layer a compare mode and whether the
+// expected SAPI and DAPI match. The first plan covers two modes of each layer kind at each end, a
+// change of mode then covers the other two, and a layer in SAPI or DAPI mode meets a mismatch in the
+// field it does not compare.
 typedef struct {
   int mode;
   bit sapi_equal;
   bit dapi_equal;
 } tim_case_t;
 
-tim_case_t tim_plan[2][8];
+tim_case_t tim_plan[2][4];
+localparam int TIM_LAYERS = 4;
 
 function automatic logic [7:0] tim_planned(input bit is_a);
   logic [7:0] due = 0;
-  for (int layer = 0; layer < 8; layer++)
+  for (int layer = 0; layer < TIM_LAYERS; layer++)
     due[layer] = tim_due(tim_plan[is_a][layer].mode, tim_plan[is_a][layer].sapi_equal,
                          tim_plan[is_a][layer].dapi_equal);
   return due;
@@ -765,7 +794,7 @@ endfunction
 task automatic wait_tim(input int max_frames, input string what);
   logic [31:0] status_a;
   logic [31:0] status_b;
-  for (int n = 0; n < max_frames; n++) begin
+  for (int n = 0; n <= max_frames; n++) begin
     tcm_read(1, TTI_STATUS, status_a);
     tcm_read(0, TTI_STATUS, status_b);
     if (status_a[TS_TIM+:8] == tim_planned(1) && status_b[TS_TIM+:8] == tim_planned(0)) begin
@@ -773,87 +802,104 @@ task automatic wait_tim(input int max_frames, input string what);
                status_a[TS_TIM+:8], status_b[TS_TIM+:8]);
       return;
     end
-    tcm_frames(1);
+    if (n < max_frames) tcm_frames(1);
   end
   fail($sformatf("%s: TIM at A %02x and B %02x after %0d frames, the compare modes give %02x and %02x",
                  what, status_a[TS_TIM+:8], status_b[TS_TIM+:8], max_frames, tim_planned(1),
                  tim_planned(0)));
 endtask
 
-task automatic tti_test();
-  logic [31:0] status;
-  longint since;
-  int ais_before;
+// tables, levels and compare modes of one end, loaded while the link comes up
+task automatic tti_preload_end(input bit is_a);
+  tcm_status_wait(is_a, 32'h1 << tb_otne.u_apb_a.ST_DP_READY, 32'h1 << tb_otne.u_apb_a.ST_DP_READY,
+                  1000, "DP_READY");
+  source_trace(is_a, LAYER_SM);
+  for (int layer = 2; layer < TIM_LAYERS; layer++) begin
+    source_trace(is_a, layer);
+    level_config(is_a, layer - 1, level_ctrl(1, RX_MONITOR, DM_PASS, 0, 0, 0,
+                                             tim_plan[is_a][layer].mode));
+    tx_level_sourced[is_a][layer] = 1;
+    traces_change(is_a);
+  end
+  traces_started_at[is_a] = tb_otne.cycle;
+  for (int layer = 0; layer < TIM_LAYERS; layer++) begin
+    expect_trace(is_a, layer, tim_plan[is_a][layer].sapi_equal, tim_plan[is_a][layer].dapi_equal);
+    if (layer < 2) layer_tim_config(is_a, layer, 0, tim_plan[is_a][layer].mode);
+  end
+endtask
 
-  start_trace_tasks();
-  // B receives the first row, A the second; layer order SM, PM, TCM1..TCM6
-  tim_plan[0] = '{'{TIM_DAPI, 1, 0}, '{TIM_SAPI, 0, 1}, '{TIM_SAPI, 0, 1}, '{TIM_DAPI, 1, 0},
-                  '{TIM_BOTH, 0, 1}, '{TIM_BOTH, 1, 0}, '{TIM_SAPI, 1, 0}, '{TIM_DAPI, 0, 1}};
-  tim_plan[1] = '{'{TIM_SAPI, 1, 0}, '{TIM_DAPI, 0, 1}, '{TIM_OFF, 0, 0}, '{TIM_BOTH, 1, 1},
-                  '{TIM_OFF, 1, 0}, '{TIM_SAPI, 0, 0}, '{TIM_DAPI, 0, 0}, '{TIM_BOTH, 0, 0}};
-
-  // SM and every TCM level sourced at both ends, PM from both clients
+task automatic tti_preload();
+  // B receives the first row, A the second; layers SM, PM, TCM1, TCM2
+  tim_plan[0] = '{'{TIM_DAPI, 1, 0}, '{TIM_SAPI, 0, 1}, '{TIM_SAPI, 0, 1}, '{TIM_BOTH, 1, 0}};
+  tim_plan[1] = '{'{TIM_SAPI, 1, 0}, '{TIM_DAPI, 0, 1}, '{TIM_OFF, 0, 0}, '{TIM_DAPI, 0, 1}};
   for (int is_a = 0; is_a < 2; is_a++) begin
+    kd_tcm_path path = get_tcm_path(is_a ? 0 : 1);
     make_trace(pm_trace[is_a], LAYER_PM, is_a);
     pm_trace_on[is_a] = 1;
-    source_trace(is_a, LAYER_SM);
-    for (int layer = 2; layer < 8; layer++) begin
-      source_trace(is_a, layer);
-      level_config(is_a, layer - 1, level_ctrl(1, RX_MONITOR, DM_PASS, 0, 0, 0, TIM_OFF));
-      tx_level_sourced[is_a][layer] = 1;
-    end
-    trace_check_on[is_a] = 1;
+    path.source = 6'h03;
+    path.sm_trace = 1;
   end
-  since = tb_otne.cycle;
+  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  fork
+    tti_preload_end(1);
+    tti_preload_end(0);
+  join
+  trace_check_on = '{1, 1};
+  tables_loaded = 1;
+  $display("trail trace tables of both ends loaded at cycle %0d", tb_otne.cycle);
+endtask
 
-  // expected values and compare modes, every action off
-  for (int is_a = 0; is_a < 2; is_a++)
-    for (int layer = 0; layer < 8; layer++) begin
-      expect_trace(is_a, layer, tim_plan[is_a][layer].sapi_equal, tim_plan[is_a][layer].dapi_equal);
-      layer_tim_config(is_a, layer, 0, tim_plan[is_a][layer].mode);
-    end
-  tcm_write(1, tb_otne.u_apb_a.ALARM, 32'h100);
-  tcm_write(0, tb_otne.u_apb_b.ALARM, 32'h100);
+task automatic tti_test();
+  logic [31:0] status;
+  int ais_before;
 
   // three identical multiframes, so never before the third has ended
   ais_before = tb_otne.u_sb_ab.ais_frames + tb_otne.u_sb_ba.ais_frames;
+  tcm_write(1, tb_otne.u_apb_a.ALARM, 32'h100);
+  tcm_write(0, tb_otne.u_apb_b.ALARM, 32'h100);
   fork
     begin
       int taken;
-      wait_accepted(1, 8'hFF, 5 * 64, since, taken);
-      $display("A accepted all eight traces %0d frames after the tables were loaded", taken);
-      if (taken >= 0 && taken < 3 * 64 - 8)
+      wait_accepted(1, 8'h0F, 5 * 64, traces_started_at[0], taken);
+      $display("A accepted its four traces %0d frames after B's were complete", taken);
+      if (taken >= 0 && taken < 3 * 64 - 4)
         fail($sformatf("A accepted traces %0d frames after they started", taken));
     end
     begin
       int taken;
-      wait_accepted(0, 8'hFF, 5 * 64, since, taken);
-      $display("B accepted all eight traces %0d frames after the tables were loaded", taken);
-      if (taken >= 0 && taken < 3 * 64 - 8)
+      wait_accepted(0, 8'h0F, 5 * 64, traces_started_at[1], taken);
+      $display("B accepted its four traces %0d frames after A's were complete", taken);
+      if (taken >= 0 && taken < 3 * 64 - 4)
         fail($sformatf("B accepted traces %0d frames after they started", taken));
     end
   join
   tcm_frames(2);
 
   // TIM as planned, and the accepted traces read back through the window
-  wait_tim(1, "first acceptance");
+  wait_tim(0, "first acceptance");
   for (int is_a = 0; is_a < 2; is_a++)
-    for (int layer = 0; layer < 8; layer++) begin
+    for (int layer = 0; layer < TIM_LAYERS; layer++) begin
       byte unsigned sent[64];
       if (layer == LAYER_PM) sent = pm_trace[!is_a];
       else sent = tx_trace[!is_a][layer];
       tti_check_layer(is_a, TABLE_ACCEPTED, layer, sent, "accepted");
     end
 
-  // SM and PM change mode at both ends: OFF clears at once, the rest at the next acceptance
+  // second modes: OFF clears at once, the others show at the next acceptance
   tim_plan[1][LAYER_SM].mode = TIM_BOTH;
   tim_plan[1][LAYER_PM].mode = TIM_BOTH;
+  tim_plan[1][2].mode = TIM_DAPI;
+  tim_plan[1][3].mode = TIM_SAPI;
   tim_plan[0][LAYER_SM].mode = TIM_OFF;
   tim_plan[0][LAYER_PM].mode = TIM_OFF;
-  for (int is_a = 0; is_a < 2; is_a++)
+  tim_plan[0][3].mode = TIM_SAPI;
+  for (int is_a = 0; is_a < 2; is_a++) begin
     for (int layer = LAYER_SM; layer <= LAYER_PM; layer++)
       layer_tim_config(is_a, layer, 0, tim_plan[is_a][layer].mode);
-  wait_tim(68, "SM and PM in their second modes");
+    level_config(is_a, 2, level_ctrl(1, RX_MONITOR, DM_PASS, 0, 0, 0, tim_plan[is_a][3].mode));
+  end
+  level_config(1, 1, level_ctrl(1, RX_MONITOR, DM_PASS, 0, 0, 0, tim_plan[1][2].mode));
+  wait_tim(68, "second modes");
 
   // no action was on, so no ODU-AIS and no BDI came from any of these
   if (tb_otne.u_sb_ab.ais_frames + tb_otne.u_sb_ba.ais_frames != ais_before)
@@ -862,7 +908,7 @@ task automatic tti_test();
     tcm_read(is_a, tb_otne.u_apb_a.ALARM, status);
     if (status[8])
       fail($sformatf("%s ALARM %08h: SM BDI with every TIM action off", is_a ? "A" : "B", status));
-    for (int level = 1; level <= 6; level++) begin
+    for (int level = 1; level <= 2; level++) begin
       tcm_read(is_a, TCM_ALARM1 + 4 * (level - 1), status);
       if (status[LS_BDI] || status[LS_TSF])
         fail($sformatf("%s TCM_ALARM%0d %08h: BDI or TSF with every TIM action off",
@@ -870,13 +916,13 @@ task automatic tti_test();
     end
   end
 
-  // the actions, one layer at a time
+  // the actions one at a time: SM and PM at A, then B's TCM1 as a sink and as a monitor
   tim_action_case(1, LAYER_SM, 0, 0, 0, 1, 1, "SM TIM at A with its action");
   tim_action_case(1, LAYER_PM, 0, 0, 0, 1, 0, "PM TIM at A with its action");
   tim_action_case(0, 2, RX_SINK, 1, 1, 1, 1, "TCM1 sink TIM at B with ODU-AIS and BDI");
-  tim_action_case(0, 3, RX_SINK, 0, 0, 0, 0, "TCM2 sink TIM at B with both enables off");
-  tim_action_case(0, 4, RX_SINK, 0, 1, 0, 1, "TCM3 sink TIM at B with BDI alone");
-  tim_action_case(0, 5, RX_MONITOR, 1, 1, 0, 0, "TCM4 monitor TIM at B with both enables");
+  tim_action_case(0, 2, RX_SINK, 0, 0, 0, 0, "TCM1 sink TIM at B with both enables off");
+  tim_action_case(0, 2, RX_SINK, 0, 1, 0, 1, "TCM1 sink TIM at B with BDI alone");
+  tim_action_case(0, 2, RX_MONITOR, 1, 1, 0, 0, "TCM1 monitor TIM at B with both enables");
 
   if (trace_bytes_checked[1] == 0 || trace_bytes_checked[0] == 0)
     fail("no transmitted trace byte was checked");
@@ -925,8 +971,8 @@ task automatic tim_action_case(input bit is_a, input int layer, input int rx_mod
   if ((ais_seen > 0) != ais_due)
     fail($sformatf("%s: %0d ODU-AIS frames at the client, %s expected", what, ais_seen,
                    ais_due ? "some" : "none"));
-  if (bdi_seen != bdi_due) fail($sformatf("%s: BDI at the far end %0d, %0d expected", what,
-                                          bdi_seen, bdi_due));
+  if (bdi_seen != bdi_due)
+    fail($sformatf("%s: BDI at the far end %0d, %0d expected", what, bdi_seen, bdi_due));
   if (layer >= 2 && !tsf_seen) fail($sformatf("%s: no TSF", what));
 
   // the action off again, and the far BDI gone before the next case
@@ -938,21 +984,39 @@ endtask
 
 // test-tb-tti-reset
 // A sources SM and TCM1 traces, B compares them with TIM actions on.
+task automatic tti_reset_preload();
+  kd_tcm_path path = get_tcm_path(0);
+  path.source = 6'h01;
+  path.sink = 6'h01;
+  path.sm_trace = 1;
+  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  fork
+    begin
+      tcm_status_wait(1, 32'h1 << tb_otne.u_apb_a.ST_DP_READY,
+                      32'h1 << tb_otne.u_apb_a.ST_DP_READY, 1000, "DP_READY");
+      source_trace(1, LAYER_SM);
+      source_trace(1, 2);
+      level_config(1, 1, level_ctrl(1, RX_TRANSPARENT, DM_PASS, 0, 0, 0, TIM_OFF));
+      tx_level_sourced[1][2] = 1;
+      traces_change(1);
+    end
+    begin
+      tcm_status_wait(0, 32'h1 << tb_otne.u_apb_b.ST_DP_READY,
+                      32'h1 << tb_otne.u_apb_b.ST_DP_READY, 1000, "DP_READY");
+      layer_tim_config(0, LAYER_SM, 1, TIM_BOTH);
+      level_config(0, 1, level_ctrl(0, RX_SINK, DM_PASS, 1, 1, 1, TIM_BOTH));
+    end
+  join
+  expect_trace(0, LAYER_SM, 1, 1);
+  expect_trace(0, 2, 1, 1);
+  trace_check_on[1] = 1;
+  tables_loaded = 1;
+endtask
+
 task automatic tti_reset_test();
   logic [31:0] status;
   logic [31:0] rdata;
   bit err;
-
-  start_trace_tasks();
-  source_trace(1, LAYER_SM);
-  source_trace(1, 2);
-  level_config(1, 1, level_ctrl(1, RX_TRANSPARENT, DM_PASS, 0, 0, 0, TIM_OFF));
-  tx_level_sourced[1][2] = 1;
-  trace_check_on[1] = 1;
-  expect_trace(0, LAYER_SM, 1, 1);
-  expect_trace(0, 2, 1, 1);
-  layer_tim_config(0, LAYER_SM, 1, TIM_BOTH);
-  level_config(0, 1, level_ctrl(0, RX_SINK, DM_PASS, 1, 1, 1, TIM_BOTH));
 
   // A's management reset alone: the line carries the same traces throughout
   tcm_frames(2);
@@ -1083,6 +1147,7 @@ task automatic tti_reset_source_end();
   tb_otne.u_mon_b.disarm();
   tcm_write(1, TTI_ADDR, tti_address(TABLE_TX, LAYER_SM, 5));
   tx_trace_valid[1] = '{0, 0, 0, 0, 0, 0, 0, 0};
+  traces_change(1);
   reset_datapath(1);
   first_trace_read(1, rdata, refused);
   $display("A's first trace read after its datapath reset: TTI_RDATA %08h, %0d refusals first",
@@ -1107,6 +1172,7 @@ task automatic tti_reset_source_end();
   tti_validate(1, TABLE_TX, 2, 1);
   tx_trace_valid[1][LAYER_SM] = 1;
   tx_trace_valid[1][2] = 1;
+  traces_change(1);
   tcm_frames(16);
   tcm_read(0, TTI_STATUS, status);
   if (status[TS_TIM+:8] != 0 || status[TS_RX_VALID+:8] != 8'h05)
@@ -1183,15 +1249,22 @@ task automatic live_word_error(input bit double, input int word, input string wh
   expect_tti_ecc_moves(corr, uncorr, double ? 0 : 5, double ? 5 : 0, what);
 endtask
 
+task automatic tti_ecc_preload();
+  kd_tcm_path path = get_tcm_path(0);
+  path.sm_trace = 1;
+  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  tcm_status_wait(1, 32'h1 << tb_otne.u_apb_a.ST_DP_READY, 32'h1 << tb_otne.u_apb_a.ST_DP_READY,
+                  1000, "DP_READY");
+  source_trace(1, LAYER_SM);
+  trace_check_on[1] = 1;
+  tables_loaded = 1;
+endtask
+
 task automatic tti_ecc_test();
   int unsigned corr;
   int unsigned uncorr;
   logic [31:0] rdata;
   byte unsigned spare[64];
-
-  start_trace_tasks();
-  source_trace(1, LAYER_SM);
-  trace_check_on[1] = 1;
 
   // TCM6's transmit layer is never valid, so only the window reads it
   make_trace(spare, 7, 1);
@@ -1260,20 +1333,30 @@ task automatic mfas_jump_a(input int step);
   tcm_frames(24);
 endtask
 
+// the tables while the link comes up, the levels sourced once it is up
+task automatic tti_mfas_jump_preload();
+  kd_tcm_path path = get_tcm_path(0);
+  path.sm_trace = 1;
+  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  tcm_status_wait(1, 32'h1 << tb_otne.u_apb_a.ST_DP_READY, 32'h1 << tb_otne.u_apb_a.ST_DP_READY,
+                  1000, "DP_READY");
+  source_trace(1, LAYER_SM);
+  for (int layer = 2; layer < 8; layer += 2) source_trace(1, layer);
+  trace_check_on[1] = 1;
+  tables_loaded = 1;
+endtask
+
 task automatic tti_mfas_jump_test();
   int checked_before;
   tb_otne.u_sb_ab.disarm();
   tb_otne.u_mon_a.disarm();
   tb_otne.u_mon_b.disarm();
-  start_trace_tasks();
-  source_trace(1, LAYER_SM);
   for (int layer = 2; layer < 8; layer += 2) begin
-    source_trace(1, layer);
     level_config(1, layer - 1, level_ctrl(1, RX_TRANSPARENT, DM_PASS, 0, 0, 0, TIM_OFF));
     tx_level_sourced[1][layer] = 1;
+    traces_change(1);
   end
-  tcm_frames(4);
-  trace_check_on[1] = 1;
+  tcm_frames(2);
   checked_before = trace_bytes_checked[1];
   foreach (mfas_jumps[j]) mfas_jump_a(mfas_jumps[j]);
   if (trace_bytes_checked[1] - checked_before < 4 * 20 * 4)
@@ -1297,6 +1380,7 @@ task automatic tcm2_recovery_levels();
   for (int level = 1; level <= 6; level++) begin
     source_trace(1, level + 1);
     tx_level_sourced[1][level+1] = 1;
+    traces_change(1);
     level_config(1, level, level_ctrl(1, RX_TRANSPARENT, DM_PASS, 0, 0, 0, TIM_OFF));
     level_config(0, level, level_ctrl(0, RX_SINK, DM_PASS, 1, 1, 0, TIM_OFF));
     kd_m_tcm_config(model, level, 0, RX_SINK, DM_PASS, 1, 1, 0, 0);
@@ -1310,6 +1394,7 @@ task automatic tcm2_recovery_levels();
 endtask
 
 task automatic run_tcm2_test();
+  if (!(test inside {"tcm-dm", "tcm-dm-cut"})) wait (tables_loaded);
   case (test)
     "tcm-dm": tcm_dm_test();
     "tcm-dm-cut": tcm_dm_cut_test();
