@@ -693,6 +693,12 @@ task automatic check_line_traces(input bit is_a);
   end
 endtask
 
+// The register map refuses an access that completes on the first two pclk edges after presetn.
+task automatic wait_resets_released();
+  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  repeat (4) @(posedge tb_otne.pclk);
+endtask
+
 bit trace_tasks_started = 0;
 bit tables_loaded = 0;
 longint traces_started_at[2];
@@ -839,7 +845,7 @@ task automatic tti_preload();
     path.source = 6'h03;
     path.sm_trace = 1;
   end
-  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  wait_resets_released();
   fork
     tti_preload_end(1);
     tti_preload_end(0);
@@ -989,7 +995,7 @@ task automatic tti_reset_preload();
   path.source = 6'h01;
   path.sink = 6'h01;
   path.sm_trace = 1;
-  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  wait_resets_released();
   fork
     begin
       tcm_status_wait(1, 32'h1 << tb_otne.u_apb_a.ST_DP_READY,
@@ -1252,7 +1258,7 @@ endtask
 task automatic tti_ecc_preload();
   kd_tcm_path path = get_tcm_path(0);
   path.sm_trace = 1;
-  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  wait_resets_released();
   tcm_status_wait(1, 32'h1 << tb_otne.u_apb_a.ST_DP_READY, 32'h1 << tb_otne.u_apb_a.ST_DP_READY,
                   1000, "DP_READY");
   source_trace(1, LAYER_SM);
@@ -1337,7 +1343,7 @@ endtask
 task automatic tti_mfas_jump_preload();
   kd_tcm_path path = get_tcm_path(0);
   path.sm_trace = 1;
-  wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
+  wait_resets_released();
   tcm_status_wait(1, 32'h1 << tb_otne.u_apb_a.ST_DP_READY, 32'h1 << tb_otne.u_apb_a.ST_DP_READY,
                   1000, "DP_READY");
   source_trace(1, LAYER_SM);
