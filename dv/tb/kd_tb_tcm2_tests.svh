@@ -693,8 +693,10 @@ task automatic check_line_traces(input bit is_a);
   end
 endtask
 
-// The register map refuses an access that completes on the first two pclk edges after presetn.
+// Both resets fall just after time zero, and the register map refuses an access that completes on
+// the first two pclk edges after presetn rises.
 task automatic wait_resets_released();
+  wait (tb_otne.rst_n === 1'b0);
   wait (tb_otne.presetn === 1'b1 && tb_otne.rst_n === 1'b1);
   repeat (4) @(posedge tb_otne.pclk);
 endtask
