@@ -61,11 +61,13 @@ task automatic wait_both_aligned(input int max_frames, input string what);
                  max_frames, status_a, status_b));
 endtask
 
-// line delay of whole frames, the same both ways
+// Line delay of whole frames, the same both ways. A longer delay fills with zero words, so the
+// receivers keep their alignment flags for a few frames of it; the wait lets them see it first.
 task automatic line_delay_both(input int frames);
   tb_otne.u_ch_ab.set_line_delay(frames);
   tb_otne.u_ch_ba.set_line_delay(frames);
   $display("line delay %0d frames each way from cycle %0d", frames, tb_otne.cycle);
+  tcm_frames(frames + 8);
 endtask
 
 // Port observers
@@ -290,7 +292,15 @@ typedef struct {
   int looped;
 } dm_trace_t;
 
-// the figure a measurement started at cycle since must give, from what the ports carried
+// first frame at or after cycle since with the given MFAS, -1 if none
+function automatic int first_mfas(input int port, input longint since, input byte unsigned mfas);
+  for (int i = 0; i < port_log[port].size(); i++)
+  if (port_log[port][i].cycle >= since && port_log[port][i].mfas == mfas) return i;
+  return -1;
+endfunction
+
+// The figure a measurement started at cycle since must give, from what the ports carried. A client
+// receives the FAS and MFAS also in ODU-AIS frames, so received frames are found by their MFAS.
 function automatic dm_trace_t dm_figure(input bit is_a, input int level, input bit value,
                                         input longint since);
   dm_trace_t t;
@@ -312,18 +322,19 @@ function automatic dm_trace_t dm_figure(input bit is_a, input int level, input b
     t.client0 = i;
   if (t.client0 < 0) return t;
 
-  // the far end's client sees frame 0 first, and it loops the bit back in the first frame whose
-  // word 102 leaves its transmit stage two cycles after the confirming word 0 left its receive stage
-  t.far_received = first_with(far_rx, port_log[tx][t.client0].cycle, level, value);
+  // The far end loops the bit back in the first frame whose word 102 leaves its transmit stage two
+  // cycles after the word 0 that confirms frame 0 has left its receive stage.
+  t.far_received = first_mfas(far_rx, port_log[line][t.frame0].cycle, port_log[line][t.frame0].mfas);
   if (t.far_received >= 0 && t.far_received + 1 < port_log[far_rx].size()) begin
     longint confirmed = port_log[far_rx][t.far_received+1].cycle0 - P_RX;
     for (int i = 0; i < port_log[far_tx].size() && t.loop_due < 0; i++)
     if (port_log[far_tx][i].cycle + P_TX >= confirmed + 2) t.loop_due = i;
-    t.looped = first_with(far_line, port_log[far_rx][t.far_received].cycle, level, value);
   end
+  t.looped = first_with(far_line, port_log[line][t.frame0].cycle, level, value);
+  if (t.looped < 0) return t;
 
   // the count: frames f >= 1 with t(f) + P_TX <= r - P_RX
-  t.received = first_with(rx, port_log[tx][t.client0].cycle, level, value);
+  t.received = first_mfas(rx, port_log[far_line][t.looped].cycle, port_log[far_line][t.looped].mfas);
   if (t.received < 0) return t;
   r = port_log[rx][t.received].cycle;
   t.expected = 0;
@@ -348,7 +359,15 @@ task automatic dm_measure(input bit is_a, input int level, input int max_frames,
   result = -1;
   failed = 0;
 
-  // the value now sent, inverted by the start
+  // a level free of trail signal fail, and the value now sent, which the start inverts
+  for (int n = 0; n < 64; n++) begin
+    level_status(is_a, level, status);
+    if (!status[LS_TSF]) break;
+    tcm_frames(1);
+  end
+  if (status[LS_TSF])
+    fail($sformatf("%s: %s level %0d status%s before the start", what, name, level,
+                   level_status_text(status)));
   since = tb_otne.cycle;
   wait (port_log[line].size() > 0 && port_log[line][$].cycle >= since);
   value = !dmt(port_log[line][$].pmtcm, level);
@@ -379,9 +398,13 @@ task automatic dm_measure(input bit is_a, input int level, input int max_frames,
       t.loop_due >= 0 ? port_log[far_tx][t.loop_due].mfas : 0);
   if (t.frame0 < 0 || t.client0 < 0)
     fail($sformatf("%s: %s sent no frame with the new DMt%0d", what, name, level));
-  else if (t.far_received < 0 || port_log[far_rx][t.far_received].mfas != port_log[line][t.frame0].mfas)
-    fail($sformatf("%s: the far client did not see frame 0 (MFAS %02x) first with the new DMt%0d",
-                   what, port_log[line][t.frame0].mfas, level));
+  else if (t.far_received < 0)
+    fail($sformatf("%s: the far client never received frame 0 (MFAS %02x)", what,
+                   port_log[line][t.frame0].mfas));
+  else if (!port_log[far_rx][t.far_received].ais &&
+           dmt(port_log[far_rx][t.far_received].pmtcm, level) != value)
+    fail($sformatf("%s: the far client received frame 0 (MFAS %02x) without the new DMt%0d", what,
+                   port_log[line][t.frame0].mfas, level));
 
   // the far end loops the raw bit, with no persistence, in the frame the specification gives
   if (t.looped < 0 || t.loop_due < 0)
