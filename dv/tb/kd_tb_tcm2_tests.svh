@@ -1017,9 +1017,13 @@ endtask
 // A sources SM and TCM1 traces, B compares them with TIM actions on.
 task automatic tti_reset_preload();
   kd_tcm_path path = get_tcm_path(0);
+  int model = kd_m_tcm_new();
   path.source = 6'h01;
   path.sink = 6'h01;
   path.sm_trace = 1;
+  wait (tb_otne.u_mon_a.rx_model >= 0);
+  kd_m_rx_attach_tcm(tb_otne.u_mon_a.rx_model, model);
+  kd_m_tcm_config(model, 1, 0, RX_SINK, DM_PASS, 1, 1, 1, TIM_BOTH);
   wait_resets_released();
   fork
     begin
@@ -1047,10 +1051,15 @@ endtask
 task automatic tti_reset_test();
   logic [31:0] status;
   logic [31:0] rdata;
+  int wrong;
   bit err;
 
-  // A's management reset alone: the line carries the same traces throughout
-  tcm_frames(2);
+  tti_reset_far_end();
+  tti_reset_source_end();
+
+  // A's management reset alone, last, because its register set comes back at zero and a rewrite
+  // would hand that over in pieces. The line carries the same traces throughout.
+  wrong = trace_bytes_wrong[1];
   @(posedge tb_otne.pclk);
   tb_otne.a_management_reset <= 1;
   repeat (8) @(posedge tb_otne.pclk);
@@ -1059,7 +1068,7 @@ task automatic tti_reset_test();
   if (err) fail("TTI_ADDR write refused as the first access after A's management reset");
   window_command(1, CMD_TTI_READ);
   tcm_read(1, TTI_RDATA, rdata);
-  if (rdata[7:0] != tx_trace[1][LAYER_SM][3] || !rdata[8] || rdata[9])
+  if (rdata != {23'h0, 1'b1, tx_trace[1][LAYER_SM][3]})
     fail($sformatf(
          "first trace read after A's management reset gave TTI_RDATA %08h, %02x with VALID expected",
          rdata, tx_trace[1][LAYER_SM][3]));
@@ -1068,17 +1077,13 @@ task automatic tti_reset_test();
     fail($sformatf("A TTI_STATUS %08h after its management reset, SM and TCM1 valid expected",
                    status));
   tcm_frames(8);
-  if (trace_bytes_wrong[1] != 0) fail("A's traces changed on the line across its management reset");
+  if (trace_bytes_wrong[1] != wrong)
+    fail("A's traces changed on the line across its management reset");
 
-  // The registers came back at zero, so software writes its set again before the next handoff.
-  tb_otne.u_apb_a.configure(ctrl_base | (tx_slot_ab << tb_otne.u_apb_a.CTRL_TX_SLOT), 4, aid_ab,
-                            aid_ba);
-  level_config(1, 1, level_ctrl(1, RX_TRANSPARENT, DM_PASS, 0, 0, 0, TIM_OFF));
-
-  tti_reset_far_end();
-  tti_reset_source_end();
+  // the common window runs with the traces and TCM1 on, the scoreboards told by the stream's path
   trace_check_on[1] = 0;
-  tcm2_quiet();
+  tcm_alarms_clear(1);
+  tcm_alarms_clear(0);
 endtask
 
 // a TTI_READ as soon as the register map takes it after a reset, then its result
@@ -1135,7 +1140,8 @@ task automatic tti_reset_far_end();
   tb_otne.u_apb_b.load_key(1, tx_slot_ab, key_ab, start_ab - 1);
   tb_otne.u_apb_b.write(tb_otne.u_apb_b.CTRL,
                         ctrl_base | (tx_slot_ba << tb_otne.u_apb_b.CTRL_TX_SLOT));
-  wait_both_aligned(200, "B's datapath reset");
+  // until the clients get frames again, because the security layer sends ODU-AIS while it resyncs
+  wait_link_up(400);
   tcm_read(0, TTI_STATUS, status);
   if (status[TS_EXP_VALID+:8] != 0 || status[TS_TIM+:8] != 0)
     fail($sformatf("B TTI_STATUS %08h before its reload", status));
@@ -1193,7 +1199,7 @@ task automatic tti_reset_source_end();
 
   // keys back; until its tables are valid A sends zero trace bytes, held by the line check
   reload_a(start_ab + 64'h1_0000_0000);
-  wait_both_aligned(200, "A's datapath reset");
+  wait_link_up(400);
   checked = trace_bytes_checked[1];
   tcm_frames(4);
   if (trace_bytes_checked[1] == checked)
