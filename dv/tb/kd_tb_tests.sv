@@ -321,6 +321,9 @@ module kd_tb_tests;
       tb_otne.u_apb_a.snapshot(1);
       tb_otne.u_apb_b.snapshot(1);
     join
+    // ALARM bit 28 clears only with the TCM and trail trace alarms under it
+    tcm_alarms_clear(1);
+    tcm_alarms_clear(0);
     tb_otne.u_apb_a.write(tb_otne.u_apb_a.ALARM, 32'hFFFFFFFF);
     tb_otne.u_apb_b.write(tb_otne.u_apb_b.ALARM, 32'hFFFFFFFF);
     tb_otne.u_sb_ab.arm_strict();
