@@ -1099,7 +1099,10 @@ task automatic first_trace_read(input bit is_a, output logic [31:0] rdata, outpu
   tcm_read(is_a, TTI_RDATA, rdata);
 endtask
 
+// the reset drops the tag in flight, as a zeroize does
 task automatic reset_datapath(input bit is_a);
+  if (is_a) tb_otne.u_mon_a.tag_may_drop = 1;
+  else tb_otne.u_mon_b.tag_may_drop = 1;
   @(posedge tb_otne.clk);
   if (is_a) tb_otne.a_datapath_reset <= 1;
   else tb_otne.b_datapath_reset <= 1;
