@@ -9,8 +9,10 @@
   localparam logic [11:0] TTI_STATUS = 12'h22C;
   localparam logic [11:0] TCM_STATUS1 = 12'h230;
   localparam logic [11:0] DM_RESULT1 = 12'h250;
-  localparam logic [11:0] TCM_ALARM = 12'h270;
-  localparam logic [11:0] TCM_IRQ_EN = 12'h274;
+  localparam logic [11:0] TTI_ALARM = 12'h270;
+  localparam logic [11:0] TTI_IRQ_EN = 12'h274;
+  localparam logic [11:0] TCM_IRQ_EN = 12'h278;
+  localparam logic [11:0] TCM_ALARM1 = 12'h280;
   localparam logic [11:0] CNT_TCM_BASE = 12'h300;
 
   // TCM_CTRLk fields
@@ -34,8 +36,9 @@
   localparam int TTI_LAYER = 8;
   localparam int TTI_TABLE = 12;
 
-  // TCM_STATUSk bits, in the order of the model's kd_m_tcm_status
+  // TCM_STATUSk bits, in the order of the model's kd_m_tcm_status, and ALARM's summary bit
   localparam logic [31:0] TCM_STATUS_MASK = 32'hFFF;
+  localparam int ALARM_TCM = 28;
 
   // CNT_TCMk_BIP at CNT_TCM_BASE + 8(k-1), CNT_TCMk_BEI 4 above it
   function automatic logic [11:0] cnt_tcm(input int k, input bit bei);
@@ -78,24 +81,42 @@
     tcm_write(is_a, TCM_CTRL1 + 4 * (k - 1), value);
   endtask
 
+  // A window command must not slip between the writes and the command of a key load on the same
+  // bus, so each one holds the master's sequence lock as a key load does.
+  task automatic tcm_lock(input bit is_a, input bit take);
+    if (is_a) begin
+      if (take) tb_otne.u_apb_a.sequence_lock.get(1);
+      else tb_otne.u_apb_a.sequence_lock.put(1);
+    end else begin
+      if (take) tb_otne.u_apb_b.sequence_lock.get(1);
+      else tb_otne.u_apb_b.sequence_lock.put(1);
+    end
+  endtask
+
   // one byte of a table through the window, then the table's valid bit
   task automatic tti_write(input bit is_a, input int tti_table, input int layer, input int index,
                            input byte unsigned value);
+    tcm_lock(is_a, 1);
     tcm_write(is_a, TTI_ADDR, (tti_table << TTI_TABLE) | (layer << TTI_LAYER) | (index << TTI_BYTE));
     tcm_write(is_a, TTI_WDATA, value);
     tcm_command(is_a, CMD_TTI_WRITE);
+    tcm_lock(is_a, 0);
   endtask
 
   task automatic tti_validate(input bit is_a, input int tti_table, input int layer, input bit valid);
+    tcm_lock(is_a, 1);
     tcm_write(is_a, TTI_ADDR, (tti_table << TTI_TABLE) | (layer << TTI_LAYER));
     tcm_command(is_a, valid ? CMD_TTI_VALIDATE : CMD_TTI_INVALIDATE);
+    tcm_lock(is_a, 0);
   endtask
 
   task automatic tti_read(input bit is_a, input int tti_table, input int layer, input int index,
                           output logic [31:0] value);
+    tcm_lock(is_a, 1);
     tcm_write(is_a, TTI_ADDR, (tti_table << TTI_TABLE) | (layer << TTI_LAYER) | (index << TTI_BYTE));
     tcm_command(is_a, CMD_TTI_READ);
     tcm_read(is_a, TTI_RDATA, value);
+    tcm_lock(is_a, 0);
   endtask
 
   // per-level BIP-8 insertion, one for each level set in the mask (bit k-1)
