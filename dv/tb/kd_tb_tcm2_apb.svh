@@ -1,11 +1,6 @@
 // Register access for delay measurement, the trail trace window and the table alarms
 // Included after kd_tb_tcm_apb.svh, whose register names it shares; 1 names instance A, 0 B.
 
-// register map
-localparam logic [11:0] TTI_ALARM = 12'h270;
-localparam logic [11:0] TTI_IRQ_EN = 12'h274;
-localparam logic [11:0] TCM_ALARM1 = 12'h280;
-
 // TCM_CTRLk, SM_TTI_CTRL and PM_TTI_CTRL fields
 localparam int TC_TX_MODE = 0;
 localparam int TC_RX_MODE = 1;
