@@ -192,6 +192,11 @@ task automatic tcm_alarms_clear(input bit is_a);
   tcm_write(is_a, TTI_ALARM, '1);
 endtask
 
+task automatic tcm2_alarms_clear();
+  tcm_alarms_clear(1);
+  tcm_alarms_clear(0);
+endtask
+
 task automatic level_status(input bit is_a, input int level, output logic [31:0] value);
   tcm_read(is_a, TCM_STATUS1 + 4 * (level - 1), value);
 endtask

@@ -322,8 +322,7 @@ module kd_tb_tests;
       tb_otne.u_apb_b.snapshot(1);
     join
     // ALARM bit 28 clears only with the TCM and trail trace alarms under it
-    tcm_alarms_clear(1);
-    tcm_alarms_clear(0);
+    if (tcm2_owns(test) || $test$plusargs("TCM_LEVELS")) tcm2_alarms_clear();
     tb_otne.u_apb_a.write(tb_otne.u_apb_a.ALARM, 32'hFFFFFFFF);
     tb_otne.u_apb_b.write(tb_otne.u_apb_b.ALARM, 32'hFFFFFFFF);
     tb_otne.u_sb_ab.arm_strict();
