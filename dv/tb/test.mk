@@ -89,8 +89,9 @@ $(eval $(call kd_tb_test,tcm-dm,71,+TEST=tcm-dm,))
 $(eval $(call kd_tb_test,tcm-dm-cut,72,+TEST=tcm-dm-cut,))
 
 # Trail traces: TIM in every compare mode with its actions, table ECC, client MFAS jumps, and the
-# resets. tti-reset resets A's management domain, then B's and A's datapaths, and like every run
-# here keeps the random start state of the registers and RAMs across them.
+# resets. tti-reset is the one run here that resets a domain (B's datapath, then A's datapath, then
+# A's management domain, each alone), and it keeps the random start state of its registers and RAMs
+# across those resets.
 $(eval $(call kd_tb_test,tti,73,+TEST=tti,))
 $(eval $(call kd_tb_test,tti-reset,74,+TEST=tti-reset,))
 $(eval $(call kd_tb_test,tti-ecc,75,+TEST=tti-ecc,))
