@@ -2,10 +2,6 @@
 
 // The rules below fire only when the bound checkers are read with the design.
 
-// The security delay checker compares each word with the one 16 or 17 cycles before, across the
-// buffer, which is what the check is about.
-lint_off -rule TICKCOUNT -file "*/kd_sec_dly_sva.sv"
-
 // The management checker's disable iff reads the synchronized APB reset as a plain signal.
 lint_off -rule SYNCASYNCNET -file "*/kd_rst_sync.v" -match "*u_rst_sync_mg.sync_q*"
 

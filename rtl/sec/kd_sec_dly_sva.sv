@@ -35,38 +35,45 @@ module kd_sec_dly_sva #(
     else if (warm < LAG) warm <= warm + 1;
   end
 
+  // Inputs of the last LAG cycles, index k holding the one of k cycles back. We keep them in
+  // registers of our own because lint counts a $past this deep as too costly.
+  logic past_valid[1:LAG];
+  logic [KD_WORD_W-1:0] past_data[1:LAG];
+  logic [KD_SB_W-1:0] past_sb[1:LAG];
+
+  always_ff @(posedge clk) begin
+    past_valid[1] <= in_valid;
+    past_data[1]  <= in_data;
+    past_sb[1]    <= in_sb;
+    for (int back = 2; back <= LAG; back++) begin
+      past_valid[back] <= past_valid[back-1];
+      past_data[back]  <= past_data[back-1];
+      past_sb[back]    <= past_sb[back-1];
+    end
+  end
+
   // the read stage is fed by the owner's valid line of the same word
-  assert property (@(posedge clk) disable iff (!rst_n) warm >= LAG - 1 |-> rd_valid == $past(
-      in_valid, LAG - 1
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm >= LAG - 1 |-> rd_valid == past_valid[LAG-1])
   else $error("delay buffer read valid is not the write valid %0d cycles before", LAG - 1);
 
   // a word that left without an uncorrectable error is the word that entered
-  assert property (@(posedge clk) disable iff (!rst_n) warm >= LAG && $past(
-      in_valid, LAG
-  ) && !out_double |-> out_data == $past(
-      in_data, LAG
-  ) && out_sb == $past(
-      in_sb, LAG
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm >= LAG && past_valid[LAG] && !out_double
+      |-> out_data == past_data[LAG] && out_sb == past_sb[LAG])
   else $error("delay buffer word changed without an uncorrectable error");
 
   // the position leaves as it entered, even when the sideband group is uncorrectable
   localparam int POS_W = KD_SB_MFAS_LSB + KD_SB_MFAS_W;
-  assert property (@(posedge clk) disable iff (!rst_n) warm >= LAG && $past(
-      in_valid, LAG
-  ) |-> out_sb[POS_W-1:0] == $past(
-      in_sb[POS_W-1:0], LAG
-  ) && out_sb[KD_SB_BREAK:KD_SB_INF] == $past(
-      in_sb[KD_SB_BREAK:KD_SB_INF], LAG
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm >= LAG && past_valid[LAG]
+      |-> out_sb[POS_W-1:0] == past_sb[LAG][POS_W-1:0]
+      && out_sb[KD_SB_BREAK:KD_SB_INF] == past_sb[LAG][KD_SB_BREAK:KD_SB_INF])
   else $error("delay buffer word left at another position");
 
   // errors are reported only for valid words
   assert property (@(posedge clk) disable iff (!rst_n)
-      warm >= LAG && (out_single || out_double) |-> $past(
-      in_valid, LAG
-  ))
+      warm >= LAG && (out_single || out_double) |-> past_valid[LAG])
   else $error("delay buffer error reported on an empty slot");
 
 endmodule
