@@ -5,16 +5,6 @@
 // The management checker's disable iff reads the synchronized APB reset as a plain signal.
 lint_off -rule SYNCASYNCNET -file "*/kd_rst_sync.v" -match "*u_rst_sync_mg.sync_q*"
 
-// The order check keeps its counter and block index in variables local to the loop body, written
-// before they are read.
-lint_off -rule LATCH -file "*/kd_sec_tx_sva.sv" -lines 54
-
-// The word index is taken modulo 102 in 32-bit arithmetic.
-lint_off -rule WIDTHEXPAND -file "*/kd_sec_tx_sva.sv" -lines 94
-
-// The transmit checker reads only the word index and break bits of the output sideband.
-lint_off -rule UNUSEDSIGNAL -file "*/kd_sec_tx_sva.sv" -lines 40
-
 // kd_sec_rx_sva.sv holds the checker of the receive association unit, kd_sec_rx_assoc_sva.
 lint_off -rule DECLFILENAME -file "*/kd_sec_rx_sva.sv"
 

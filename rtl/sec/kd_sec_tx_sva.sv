@@ -15,7 +15,7 @@ module kd_sec_tx_sva (
     ot_sb,
     out_valid,
     out_data,
-    out_sb
+    out_widx
 );
 
   `include "kd_frame.vh"
@@ -37,11 +37,10 @@ module kd_sec_tx_sva (
   input logic [KD_SB_W-1:0] ot_sb;
   input logic out_valid;
   input logic [KD_WORD_W-1:0] out_data;
-  input logic [KD_SB_W-1:0] out_sb;
+  input logic [KD_WIDX_W-1:0] out_widx;
 
   localparam logic [1:0] MODE_ENC = 2'd1;
   localparam logic [1:0] MODE_LCK = 2'd2;
-  localparam int SB_WIDX = 1;
   localparam int SB_BREAK = 29;
 
   // last counter and block index issued per slot since its key was loaded
@@ -57,13 +56,10 @@ module kd_sec_tx_sva (
     last_n   = last;
     for (int lane = 0; lane < 3; lane++) begin
       if (aes_blk_valid[lane]) begin
-        logic s;
-        logic [95:0] pos;
-        s   = aes_blk_slot[lane];
-        pos = aes_blk_ctr[128*lane+:96];
-        if (seen_n[s] && pos <= last_n[s]) order_ok = 1'b0;
-        seen_n[s] = 1'b1;
-        last_n[s] = pos;
+        if (seen_n[aes_blk_slot[lane]] && aes_blk_ctr[128*lane+:96] <= last_n[aes_blk_slot[lane]])
+          order_ok = 1'b0;
+        seen_n[aes_blk_slot[lane]] = 1'b1;
+        last_n[aes_blk_slot[lane]] = aes_blk_ctr[128*lane+:96];
       end
     end
   end
@@ -91,7 +87,7 @@ module kd_sec_tx_sva (
   // LCK words carry 55 over their payload
   function automatic logic payload_lck(logic [KD_WORD_W-1:0] d, logic [KD_WIDX_W-1:0] widx);
     int rw;
-    rw = widx % 102;
+    rw = int'(widx) % 102;
     for (int b = 0; b < 40; b++) begin
       if ((rw == 0 && b >= 16) || (rw >= 1 && rw <= 94) || (rw == 95 && b < 24))
         if (d[319-8*b-:8] != 8'h55) return 1'b0;
@@ -106,7 +102,7 @@ module kd_sec_tx_sva (
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && ot_lck_q |-> payload_lck(
-      out_data, out_sb[SB_WIDX+:9]
+      out_data, out_widx
   ))
   else $error("LCK word left with payload other than 55");
 
@@ -128,5 +124,5 @@ bind kd_sec_tx kd_sec_tx_sva u_kd_sec_tx_sva (
     .ot_sb        (ot_sb),
     .out_valid    (out_valid),
     .out_data     (out_data),
-    .out_sb       (out_sb)
+    .out_widx     (out_sb[KD_SB_WIDX_LSB+:KD_SB_WIDX_W])
 );
