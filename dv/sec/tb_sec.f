@@ -14,4 +14,5 @@ dv/sec/tb_sec_ghs.sv
 dv/sec/tb_sec.sv
 rtl/sec/kd_sec_dly_sva.sv
 rtl/sec/kd_sec_tx_sva.sv
+rtl/sec/kd_sec_rx_assoc_sva.sv
 rtl/sec/kd_sec_rx_sva.sv

@@ -14,5 +14,6 @@ rtl/sec/kd_sec_rx.v
 dv/sec/tb_sec.sv
 rtl/sec/kd_sec_dly_sva.sv
 rtl/sec/kd_sec_tx_sva.sv
+rtl/sec/kd_sec_rx_assoc_sva.sv
 rtl/sec/kd_sec_rx_sva.sv
 -F rtl/sec/aes_sva.f

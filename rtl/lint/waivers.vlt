@@ -5,9 +5,6 @@
 // The management checker's disable iff reads the synchronized APB reset as a plain signal.
 lint_off -rule SYNCASYNCNET -file "*/kd_rst_sync.v" -match "*u_rst_sync_mg.sync_q*"
 
-// kd_sec_rx_sva.sv holds the checker of the receive association unit, kd_sec_rx_assoc_sva.
-lint_off -rule DECLFILENAME -file "*/kd_sec_rx_sva.sv"
-
 // The key stream checker's scoreboards are associative arrays updated in place in one clocked
 // block.
 lint_off -rule BLKSEQ -file "*/kd_aes_norepeat_sva.sv" -lines 44-46
