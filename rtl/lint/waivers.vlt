@@ -5,10 +5,6 @@
 // The management checker's disable iff reads the synchronized APB reset as a plain signal.
 lint_off -rule SYNCASYNCNET -file "*/kd_rst_sync.v" -match "*u_rst_sync_mg.sync_q*"
 
-// The GHASH checker includes the whole AES parameter file and uses a few of its constants. The
-// match is needed because the includes wrapped in lint_off elsewhere override a file-only waiver.
-lint_off -rule UNUSEDPARAM -file "*/kd_aes.vh" -match "Parameter is not used: 'KD_*"
-
 // The flop form of the RAM wrapper has no banks, so its checker leaves the bank fill unread.
 lint_off -rule UNUSEDSIGNAL -file "*/kd_ram_1r1w_sva.sv" -lines 19
 

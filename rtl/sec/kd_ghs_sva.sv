@@ -10,6 +10,7 @@ module kd_ghs_sva #(
     parameter BLOCKS = 15232,
     parameter END_WIDX = 401,
     parameter MERGE_DONE = 9,
+    parameter INDEX_W = 14,
     // the gap that the unit's proof covers
     parameter START_GAP = 7,
     parameter LOOP = 5,
@@ -42,7 +43,6 @@ module kd_ghs_sva #(
 
   `include "kd_frame.vh"
   `include "kd_sec.vh"
-  `include "kd_aes.vh"
 
   input logic clk;
   input logic rst_n;
@@ -60,7 +60,7 @@ module kd_ghs_sva #(
   input logic [1:0] ghs_count_s1;
   input logic ghs_merge_load;
   input logic ghs_end_s2;
-  input logic [KD_GHS_INDEX_W-1:0] next_index;
+  input logic [INDEX_W-1:0] next_index;
   input logic [3:0] ghs_merge_step;
   input logic ghs_merge_slot;
   input logic [LANES-1:0] ghs_mul_valid;
@@ -169,6 +169,7 @@ bind kd_ghs kd_ghs_sva #(
     .BLOCKS    (KD_GHS_BLOCKS),
     .END_WIDX  (3 * KD_ROW_WORDS + KD_PAY_LAST_WORD),
     .MERGE_DONE(MERGE_DONE),
+    .INDEX_W   (KD_GHS_INDEX_W),
     .LOOP      (KD_GHS_MUL_STAGES + 1)
 ) u_kd_ghs_sva (
     .clk           (clk),
