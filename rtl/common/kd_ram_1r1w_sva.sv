@@ -60,7 +60,7 @@ module kd_ram_1r1w_sva #(
 
       read_r1 <= rd_en;
       read_seen <= read_seen || read_r1;
-      check_r1 <= rd_en && rd_addr < DEPTH && known[rd_addr];
+      check_r1 <= rd_en && 32'(rd_addr) < DEPTH && known[rd_addr];
       expected_r1 <= shadow[rd_addr];
 
       lost = 1'b0;
@@ -68,8 +68,8 @@ module kd_ram_1r1w_sva #(
         for (int bank = 0; bank < 2; bank++) begin
           bit rd_here;
           bit wr_here;
-          rd_here = rd_en && rd_addr[0] == bank;
-          wr_here = wr_en && wr_addr[0] == bank;
+          rd_here = rd_en && rd_addr[0] == 1'(bank);
+          wr_here = wr_en && wr_addr[0] == 1'(bank);
           if (wr_here && rd_here && waiting[bank] == BUFFER) begin
             lost = 1'b1;
           end
@@ -132,6 +132,10 @@ module kd_ram_1r1w_sva #(
             )
         );
     end
+  end else begin : g_no_fill
+    a_fill_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_fill == '0)
+    else $error("the flop form reports waiting writes %0h", $sampled(bank_fill));
   end
 
 endmodule
