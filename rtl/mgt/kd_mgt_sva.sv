@@ -61,6 +61,11 @@ module kd_mgt_sva (
   input logic [KD_AL_W-1:0] irq_en;
   input logic irq;
 
+  // The properties read each reset through a wire of its own, because lint takes a reset that a
+  // clocked property reads for a synchronous one.
+  wire apb_reset = !presetn;
+  wire dp_reset = !rst_n;
+
   // APB
   a_no_wait_states :
   assert property (@(posedge pclk) pready);
@@ -70,10 +75,10 @@ module kd_mgt_sva (
 
   // four-phase handshakes: a request rises only after the last acknowledge fell
   a_cmd_req_rise :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(cmd_req) |-> !cmd_ack);
+  assert property (@(posedge pclk) disable iff (apb_reset) $rose(cmd_req) |-> !cmd_ack);
 
   a_cfg_req_rise :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(cfg_req) |-> !cfg_ack);
+  assert property (@(posedge pclk) disable iff (apb_reset) $rose(cfg_req) |-> !cfg_ack);
 
   // what crosses stays put while its request is up
   wire [        336:0] cmd_fields = {cmd_op, cmd_inj, cmd_slot, cmd_key, cmd_ctr};
@@ -90,23 +95,23 @@ module kd_mgt_sva (
   end
 
   a_cmd_stable :
-  assert property (@(posedge pclk) disable iff (!presetn)
+  assert property (@(posedge pclk) disable iff (apb_reset)
     cmd_req && cmd_req_q |-> cmd_fields == cmd_fields_q);
 
   a_cfg_stable :
-  assert property (@(posedge pclk) disable iff (!presetn)
+  assert property (@(posedge pclk) disable iff (apb_reset)
     cfg_req && cfg_req_q |-> cfg_xfer == cfg_xfer_q);
 
   // command pulses in clk
   a_load_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (dp_reset)
     key_ld_tx || key_ld_rx |=> !key_ld_tx && !key_ld_rx);
 
   a_load_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(key_ld_tx && key_ld_rx));
+  assert property (@(posedge clk) disable iff (dp_reset) !(key_ld_tx && key_ld_rx));
 
   a_load_fields_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) key_ld_tx || key_ld_rx |-> $stable(
+  assert property (@(posedge clk) disable iff (dp_reset) key_ld_tx || key_ld_rx |-> $stable(
       key_ld_key
   ) && $stable(
       key_ld_ctr
@@ -115,7 +120,7 @@ module kd_mgt_sva (
   ));
 
   a_load_fields_held :
-  assert property (@(posedge clk) disable iff (!rst_n) key_ld_tx || key_ld_rx |=> $stable(
+  assert property (@(posedge clk) disable iff (dp_reset) key_ld_tx || key_ld_rx |=> $stable(
       key_ld_key
   ) && $stable(
       key_ld_ctr
@@ -124,7 +129,7 @@ module kd_mgt_sva (
   ));
 
   a_zeroize_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) zeroize |=> !zeroize);
+  assert property (@(posedge clk) disable iff (dp_reset) zeroize |=> !zeroize);
 
   // sticky alarms: a set wins over a clear in the same cycle, and irq follows a cycle later
   reg [KD_AL_W-1:0] alarm_set_q;
@@ -136,10 +141,10 @@ module kd_mgt_sva (
   end
 
   a_alarm_set_wins :
-  assert property (@(posedge pclk) disable iff (!presetn) (alarm & alarm_set_q) == alarm_set_q);
+  assert property (@(posedge pclk) disable iff (apb_reset) (alarm & alarm_set_q) == alarm_set_q);
 
   a_irq_follows :
-  assert property (@(posedge pclk) disable iff (!presetn) $past(presetn) |-> irq == irq_next_q);
+  assert property (@(posedge pclk) disable iff (apb_reset) !$past(apb_reset) |-> irq == irq_next_q);
 
 endmodule
 
