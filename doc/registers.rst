@@ -37,7 +37,7 @@ Register map
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - Major version in bits 31:16, minor in bits 15:0
    * - 0x010
      - ``CTRL``

@@ -109,7 +109,7 @@
 
 /* Fixed values */
 #define KD_ID_VALUE            0x4B444F54u
-#define KD_VERSION_VALUE       0x00010000u
+#define KD_VERSION_VALUE       0x00010001u
 
 /* Reset values */
 #define KD_CTRL_RESET          0x00000004u

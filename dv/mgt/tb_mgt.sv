@@ -594,7 +594,7 @@ module tb_mgt;
 
   task automatic check_all_regs(input string when);
     rd_check(R_ID, 32'h4B444F54);
-    rd_check(R_VERSION, 32'h00010000);
+    rd_check(R_VERSION, 32'h00010001);
     rd_check(R_CTRL, m_ctrl);
     rd_check(R_LOF_THR, m_lof);
     rd_check(R_LOM_THR, m_lom);

@@ -54,7 +54,7 @@
 
   // reset values and implemented bits
   localparam logic [31:0] RESET_ID = 32'h4B44_4F54;
-  localparam logic [31:0] RESET_VERSION = 32'h0001_0000;
+  localparam logic [31:0] RESET_VERSION = 32'h0001_0001;
   localparam logic [31:0] RESET_CTRL = 32'h0000_0004;
   localparam logic [31:0] RESET_THR = 32'h0A08_0A08;
   localparam logic [31:0] RESET_MISMATCH_LIMIT = 32'h0000_0003;
