@@ -41,7 +41,7 @@ section worst_path_clk
 report_checks -to [get_clocks clk] -as_given
 
 section slack_by_unit
-foreach unit {u_lrx u_frm u_fdec u_sec_rx u_aes_rx u_ghs_rx u_ohp u_sec_tx u_aes_tx u_ghs_tx u_fenc u_ltx u_mgt} {
+foreach unit {u_lrx u_frm u_fdec u_sec_rx u_aes_rx u_ghs_rx u_ohp u_tcm u_tti u_sec_tx u_aes_tx u_ghs_tx u_fenc u_ltx u_mgt} {
   puts "unit $unit"
   report_checks -to [get_pins $unit.*/D] -as_given -format end
 }
