@@ -19,6 +19,10 @@ module kd_ram_1r1w_sva #(
     input logic [2*COUNT_W-1:0] bank_fill
 );
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   localparam bit BANKED = DEPTH > FLOP_DEPTH;
 
   // parameters
@@ -88,20 +92,20 @@ module kd_ram_1r1w_sva #(
 
   // dropped writes and overflow
   a_no_silent_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) lost_r1 |-> overflow)
+  assert property (@(posedge clk) disable iff (in_reset) lost_r1 |-> overflow)
   else $error("a write was dropped without overflow");
 
   a_overflow_only_on_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) overflow |-> lost_r1)
+  assert property (@(posedge clk) disable iff (in_reset) overflow |-> lost_r1)
   else $error("overflow without a dropped write");
 
   // read data
   a_read_word :
-  assert property (@(posedge clk) disable iff (!rst_n) check_r1 |-> rd_data === expected_r1)
+  assert property (@(posedge clk) disable iff (in_reset) check_r1 |-> rd_data === expected_r1)
   else $error("read %h, expected %h", $sampled(rd_data), $sampled(expected_r1));
 
   a_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n) read_seen && !read_r1 |-> rd_data === $past(
+  assert property (@(posedge clk) disable iff (in_reset) read_seen && !read_r1 |-> rd_data === $past(
       rd_data
   ))
   else $error("read data changed without a read");
@@ -110,7 +114,7 @@ module kd_ram_1r1w_sva #(
   if (BANKED) begin : g_fill
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       a_fill_limit :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           int'(bank_fill[COUNT_W*bank+:COUNT_W]) <= BUFFER)
       else
         $error(
@@ -118,7 +122,7 @@ module kd_ram_1r1w_sva #(
         );
 
       a_fill_reference :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           int'(bank_fill[COUNT_W*bank+:COUNT_W]) == waiting[bank])
       else
         $error(
@@ -134,7 +138,7 @@ module kd_ram_1r1w_sva #(
     end
   end else begin : g_no_fill
     a_fill_empty :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_fill == '0)
+    assert property (@(posedge clk) disable iff (in_reset) bank_fill == '0)
     else $error("the flop form reports waiting writes %0h", $sampled(bank_fill));
   end
 

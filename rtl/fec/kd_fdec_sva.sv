@@ -1,8 +1,5 @@
 // kd_fdec checks
 
-// disable iff reads the reset as a plain signal, which lint takes for a
-// synchronous use of an asynchronous reset
-/* verilator lint_off SYNCASYNCNET */
 module kd_fdec_sva (
     clk,
     rst_n,
@@ -43,53 +40,56 @@ module kd_fdec_sva (
   input logic [3:0] ev_uncorr_cw;
   input logic ram_overflow;
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   // a new row never lands on the solvers or the check of the previous one
   a_row_after_solvers :
-  assert property (@(posedge clk) disable iff (!rst_n) row_done |-> !bm_run && !chk_run);
+  assert property (@(posedge clk) disable iff (in_reset) row_done |-> !bm_run && !chk_run);
 
   // the corrector loads a row only once the previous one has left
   a_load_after_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     rd_step && row_ready |-> !corr_active || (rd_valid && corr_rword == 7'd101));
 
   // the last decision of a row is read back on the very next step
   a_ready_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n) row_ready && step |-> rd_step);
+  assert property (@(posedge clk) disable iff (in_reset) row_ready && step |-> rd_step);
 
   // no decision on a cycle without a step
   a_decision_on_step :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_en |-> step);
+  assert property (@(posedge clk) disable iff (in_reset) dec_en |-> step);
 
   // the buffer fills once and then reads on every step
   a_fill_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= 8'd204);
+  assert property (@(posedge clk) disable iff (in_reset) fill <= 8'd204);
 
   a_read_every_step :
-  assert property (@(posedge clk) disable iff (!rst_n) fill == 8'd204 && step |-> rd_step);
+  assert property (@(posedge clk) disable iff (in_reset) fill == 8'd204 && step |-> rd_step);
 
   // one word out four cycles after every read
   a_out_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_step |-> ##4 out_valid);
+  assert property (@(posedge clk) disable iff (in_reset) rd_step |-> ##4 out_valid);
 
   a_out_only_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ##4 out_valid |-> $past(rd_step, 4));
+  assert property (@(posedge clk) disable iff (in_reset) ##4 out_valid |-> $past(rd_step, 4));
 
   // event ranges
   a_corr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_corr_sym <= 8'd40);
+  assert property (@(posedge clk) disable iff (in_reset) ev_corr_sym <= 8'd40);
 
   a_uncorr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_uncorr_cw <= 4'd1);
+  assert property (@(posedge clk) disable iff (in_reset) ev_uncorr_cw <= 4'd1);
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(out_valid));
 
   // the fixed write-to-read distance leaves the RAM's write buffer room
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_overflow);
+  assert property (@(posedge clk) disable iff (in_reset) !ram_overflow);
 
 endmodule
-/* verilator lint_on SYNCASYNCNET */
 
 bind kd_fdec kd_fdec_sva u_kd_fdec_sva (
     .clk         (clk),

@@ -1,8 +1,5 @@
 // kd_frm checks
 
-// disable iff reads the reset as a plain signal, which lint takes for a
-// synchronous use of an asynchronous reset
-/* verilator lint_off SYNCASYNCNET */
 module kd_frm_sva (
     clk,
     rst_n,
@@ -47,6 +44,10 @@ module kd_frm_sva (
   input logic oom;
   input logic lom;
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   // cycles since reset release; words that entered during reset are dropped
   logic [1:0] settle_q;
 
@@ -57,57 +58,56 @@ module kd_frm_sva (
 
   // fixed delays, one word out for every word in
   a_txg_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settle_q == 2'd3 |-> txg_out_valid == $past(
+  assert property (@(posedge clk) disable iff (in_reset) settle_q == 2'd3 |-> txg_out_valid == $past(
       txg_in_valid, 3
   ));
 
   a_scr_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settle_q != 2'd0 |-> scr_out_valid == $past(
+  assert property (@(posedge clk) disable iff (in_reset) settle_q != 2'd0 |-> scr_out_valid == $past(
       scr_in_valid
   ));
 
   a_rx_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settle_q == 2'd3 |-> rx_out_valid == $past(
+  assert property (@(posedge clk) disable iff (in_reset) settle_q == 2'd3 |-> rx_out_valid == $past(
       rx_in_valid, 3
   ));
 
   // grids
   a_txg_grid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     txg_out_valid |-> txg_out_widx < 9'd408 && txg_out_sof == (txg_out_widx == 9'd0));
 
   a_rx_grid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     rx_out_valid |-> rx_out_widx < 9'd408 && rx_out_sof == (rx_out_widx == 9'd0));
 
   // transmit events
   a_events_with_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     (ev_sof_err || ev_mfas_err) |-> txg_out_valid);
 
   a_cand_below_move :
-  assert property (@(posedge clk) disable iff (!rst_n) txg_cand_count < 2'd3);
+  assert property (@(posedge clk) disable iff (in_reset) txg_cand_count < 2'd3);
 
   // integrated defects move only while their fast state agrees
   a_lof_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(lof) |-> $past(oof));
+  assert property (@(posedge clk) disable iff (in_reset) $rose(lof) |-> $past(oof));
 
   a_lof_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(lof) |-> !$past(oof));
+  assert property (@(posedge clk) disable iff (in_reset) $fell(lof) |-> !$past(oof));
 
   a_lom_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(lom) |-> $past(oom));
+  assert property (@(posedge clk) disable iff (in_reset) $rose(lom) |-> $past(oom));
 
   a_lom_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(lom) |-> !$past(oom));
+  assert property (@(posedge clk) disable iff (in_reset) $fell(lom) |-> !$past(oom));
 
   a_levels_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
       {oof, lof, oom, lom, txg_out_valid, scr_out_valid, rx_out_valid}
   ));
 
 endmodule
-/* verilator lint_on SYNCASYNCNET */
 
 bind kd_frm kd_frm_sva u_kd_frm_sva (
     .clk           (clk),

@@ -1,8 +1,5 @@
 // kd_lrx checks
 
-// disable iff reads the reset as a plain signal, which lint takes for a
-// synchronous use of an asynchronous reset
-/* verilator lint_off SYNCASYNCNET */
 module kd_lrx_sva (
     clk,
     rst_n,
@@ -54,6 +51,10 @@ module kd_lrx_sva (
   input logic ev_skew_err;
   input logic [KD_LANES-1:0] lane_overflow;
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   localparam DELAY = 6;
 
   // A provisional lane stops feeding after its grace, and the read pointer
@@ -62,30 +63,32 @@ module kd_lrx_sva (
 
   // one word out for every word in, at a fixed delay
   a_fixed_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) ##DELAY out_valid == $past(in_valid, DELAY));
+  assert property (@(posedge clk) disable iff (in_reset) ##DELAY out_valid == $past(
+      in_valid, DELAY
+  ));
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(out_valid));
 
   // output grid
   a_sof_at_word0 :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_sof == (out_widx == 9'd0));
+  assert property (@(posedge clk) disable iff (in_reset) out_valid |-> out_sof == (out_widx == 9'd0));
 
   a_grid_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     out_valid |-> out_widx < 9'd408 && out_fnum < 8'd240);
 
   a_zero_unaligned :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_lalign |-> out_data == '0);
+  assert property (@(posedge clk) disable iff (in_reset) out_valid && !out_lalign |-> out_data == '0);
 
   a_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_lalign |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset) out_valid && out_lalign |-> !$isunknown(
       out_data
   ));
 
   // alignment needs every lane locked, each on its own logical lane
   a_align_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_align |-> &lane_lock);
+  assert property (@(posedge clk) disable iff (in_reset) lane_align |-> &lane_lock);
 
   // the skew error counts once per excursion
   logic skew_seen;
@@ -97,13 +100,13 @@ module kd_lrx_sva (
   end
 
   a_skew_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_skew_err |-> !skew_seen);
+  assert property (@(posedge clk) disable iff (in_reset) ev_skew_err |-> !skew_seen);
 
   // The second-slip rule and the stopped reads while not aligned keep every
   // deskew write buffer from overflowing, so the overflow response is only a
   // backstop.
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_overflow == '0);
+  assert property (@(posedge clk) disable iff (in_reset) lane_overflow == '0);
 
   // Cuts as the specification defines them, from the lanes' own FAS hits
   // and misses, the lanes whose lock is older than the last cut, and
@@ -141,7 +144,9 @@ module kd_lrx_sva (
   end
 
   a_align_after_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(lane_align) |-> lock_before_cut == '0);
+  assert property (@(posedge clk) disable iff (in_reset) $rose(
+      lane_align
+  ) |-> lock_before_cut == '0);
 
   // read pointer margin
   function automatic logic signed [LRX_DIST_W:0] read_dist(int lane);
@@ -158,7 +163,7 @@ module kd_lrx_sva (
   end
 
   a_align_margin :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(lane_align) |-> margin_now == 2);
+  assert property (@(posedge clk) disable iff (in_reset) $rose(lane_align) |-> margin_now == 2);
 
   generate
     for (genvar lane = 0; lane < 20; lane++) begin : g_lane
@@ -173,19 +178,19 @@ module kd_lrx_sva (
 
       // no aligned word from a lane held back that long
       a_prov_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
         in_valid && prov_run >= PROV_HELD && lane_state[2*lane+:2] == LRX_PROV |->
           ##DELAY !out_lalign);
 
       // a lock older than the last cut is provisional
       a_old_lock_prov :
-      assert property (@(posedge clk) disable iff (!rst_n) lock_before_cut[lane] && $past(
+      assert property (@(posedge clk) disable iff (in_reset) lock_before_cut[lane] && $past(
           lock_before_cut[lane]
       ) |-> lane_state[2*lane+:2] != LRX_FIRM);
 
       // every firm lane stays inside the buffer while the group is aligned
       a_read_window :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
         lane_align && lane_state[2*lane+:2] == LRX_FIRM |->
           read_dist(
           lane
@@ -194,12 +199,12 @@ module kd_lrx_sva (
       ) <= KD_DESKEW_DEPTH - 1);
 
       a_id_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
         lane_state[2*lane+:2] != 2'd0 |-> lane_id[5*lane+:5] < 5'd20);
 
       for (genvar other = lane + 1; other < 20; other++) begin : g_other
         a_ids_distinct :
-        assert property (@(posedge clk) disable iff (!rst_n) lane_align && !$past(
+        assert property (@(posedge clk) disable iff (in_reset) lane_align && !$past(
             lane_align
         ) |-> lane_id[5*lane+:5] != lane_id[5*other+:5]);
       end
@@ -207,7 +212,6 @@ module kd_lrx_sva (
   endgenerate
 
 endmodule
-/* verilator lint_on SYNCASYNCNET */
 
 bind kd_lrx kd_lrx_sva u_kd_lrx_sva (
     .clk          (clk),

@@ -1,8 +1,5 @@
 // kd_ltx checks
 
-// disable iff reads the reset as a plain signal, which lint takes for a
-// synchronous use of an asynchronous reset
-/* verilator lint_off SYNCASYNCNET */
 module kd_ltx_sva (
     clk,
     rst_n,
@@ -27,9 +24,13 @@ module kd_ltx_sva (
   input logic primed;
   input logic out_valid;
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire       in_reset = !rst_n;
+
   // grid from the scrambler
-  reg [2:0] slot_q;
-  reg       slot_known_q;
+  reg  [2:0] slot_q;
+  reg        slot_known_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_known_q <= 1'b0;
@@ -41,29 +42,28 @@ module kd_ltx_sva (
   end
 
   a_sof_at_word0 :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_sof |-> in_widx == 9'd0);
+  assert property (@(posedge clk) disable iff (in_reset) in_valid && in_sof |-> in_widx == 9'd0);
 
   // the transmit grid may move only onto a frame start (its first alignment to the client)
   a_slot_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     in_valid && slot_known_q && !in_sof |-> in_widx[2:0] == slot_q);
 
   // frame counter
   a_llm_range :
-  assert property (@(posedge clk) disable iff (!rst_n) llm < 8'd240 && rot < 5'd20);
+  assert property (@(posedge clk) disable iff (in_reset) llm < 8'd240 && rot < 5'd20);
 
   a_rot_is_llm_mod_20 :
-  assert property (@(posedge clk) disable iff (!rst_n) llm % 8'd20 == {3'b000, rot});
+  assert property (@(posedge clk) disable iff (in_reset) llm % 8'd20 == {3'b000, rot});
 
   // no lane word before the first full group
   a_quiet_until_primed :
-  assert property (@(posedge clk) disable iff (!rst_n) !primed |=> !out_valid);
+  assert property (@(posedge clk) disable iff (in_reset) !primed |=> !out_valid);
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(out_valid));
 
 endmodule
-/* verilator lint_on SYNCASYNCNET */
 
 bind kd_ltx_dist kd_ltx_sva u_kd_ltx_sva (
     .clk      (clk),

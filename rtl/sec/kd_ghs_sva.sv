@@ -1,7 +1,5 @@
 // kd_ghs checks
 
-// The disable conditions read rst_n inside clocked properties, which Verilator flags.
-/* verilator lint_off SYNCASYNCNET */
 module kd_ghs_sva #(
     parameter ACCS = 15,
     parameter LANES = 3,
@@ -67,16 +65,20 @@ module kd_ghs_sva #(
   input logic [LANES*TAG_W-1:0] ghs_mul_tag;
   input logic hash_valid;
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   // SMF framing from the caller
   a_start_at_word0 :
-  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> in_valid && in_widx == 9'd0);
+  assert property (@(posedge clk) disable iff (in_reset) in_start |-> in_valid && in_widx == 9'd0);
 
   a_end_at_last_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) in_end |-> in_valid && in_widx == END_WIDX);
+  assert property (@(posedge clk) disable iff (in_reset) in_end |-> in_valid && in_widx == END_WIDX);
 
   // a start waits until the merge of the last SMF is clear of stage 2
   a_start_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     in_valid && in_end |=> !(in_valid && in_start) [* START_GAP - 1]);
 
   // AAD blocks of an SMF, counted up to and with the end word
@@ -92,16 +94,16 @@ module kd_ghs_sva #(
   end
 
   a_aad_complete_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize)
+  assert property (@(posedge clk) disable iff (in_reset || zeroize)
     in_valid && in_end && ghs_open |-> aad_count + (aad_valid ? 1 : 0) == AAD_BLOCKS);
 
   // every SMF brings exactly its payload blocks
   a_block_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ghs_end_s2 |=> next_index == BLOCKS);
+  assert property (@(posedge clk) disable iff (in_reset) ghs_end_s2 |=> next_index == BLOCKS);
 
   // the merge displaces only words without payload
   a_merge_displaces_no_block :
-  assert property (@(posedge clk) disable iff (!rst_n) ghs_merge_load |-> !ghs_valid_s1 || ghs_count_s1 == 0);
+  assert property (@(posedge clk) disable iff (in_reset) ghs_merge_load |-> !ghs_valid_s1 || ghs_count_s1 == 0);
 
   // no accumulator is issued again before its product is back
   genvar acc;
@@ -115,13 +117,13 @@ module kd_ghs_sva #(
       end
 
       a_acc_loop_closed :
-      assert property (@(posedge clk) disable iff (!rst_n) |hit |=> !(|hit) [* LOOP - 1]);
+      assert property (@(posedge clk) disable iff (in_reset) |hit |=> !(|hit) [* LOOP - 1]);
     end
   endgenerate
 
   // the hash follows the last word unless a zeroize or a reload of its slot cancels it
   a_hash_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ghs_end_s2 ##1 (!zeroize && !(hkey_valid && hkey_slot == ghs_merge_slot)) [* MERGE_DONE] |=>
     hash_valid);
 
@@ -150,12 +152,12 @@ module kd_ghs_sva #(
   generate
     for (genvar slot = 0; slot < KD_SLOTS; slot++) begin : g_table
       a_table_in_time :
-      assert property (@(posedge clk) disable iff (!rst_n) table_waiting[slot] |-> table_wait[slot] <= TABLE_BOUND);
+      assert property (@(posedge clk) disable iff (in_reset) table_waiting[slot] |-> table_wait[slot] <= TABLE_BOUND);
     end
   endgenerate
 
   a_hash_only_from_merge :
-  assert property (@(posedge clk) disable iff (!rst_n) hash_valid |-> $past(
+  assert property (@(posedge clk) disable iff (in_reset) hash_valid |-> $past(
       ghs_merge_step
   ) == MERGE_DONE);
 

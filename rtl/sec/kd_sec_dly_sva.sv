@@ -28,8 +28,12 @@ module kd_sec_dly_sva #(
   input logic out_single;
   input logic out_double;
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   // the read stage sees a word only after every stage behind it has been filled since reset
-  int warm;
+  int  warm;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) warm <= 0;
     else if (warm < LAG) warm <= warm + 1;
@@ -53,26 +57,26 @@ module kd_sec_dly_sva #(
   end
 
   // the read stage is fed by the owner's valid line of the same word
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       warm >= LAG - 1 |-> rd_valid == past_valid[LAG-1])
   else $error("delay buffer read valid is not the write valid %0d cycles before", LAG - 1);
 
   // a word that left without an uncorrectable error is the word that entered
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       warm >= LAG && past_valid[LAG] && !out_double
       |-> out_data == past_data[LAG] && out_sb == past_sb[LAG])
   else $error("delay buffer word changed without an uncorrectable error");
 
   // the position leaves as it entered, even when the sideband group is uncorrectable
   localparam int POS_W = KD_SB_MFAS_LSB + KD_SB_MFAS_W;
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       warm >= LAG && past_valid[LAG]
       |-> out_sb[POS_W-1:0] == past_sb[LAG][POS_W-1:0]
       && out_sb[KD_SB_BREAK:KD_SB_INF] == past_sb[LAG][KD_SB_BREAK:KD_SB_INF])
   else $error("delay buffer word left at another position");
 
   // errors are reported only for valid words
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       warm >= LAG && (out_single || out_double) |-> past_valid[LAG])
   else $error("delay buffer error reported on an empty slot");
 

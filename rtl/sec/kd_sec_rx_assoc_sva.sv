@@ -35,19 +35,23 @@ module kd_sec_rx_assoc_sva (
   input logic cur_valid;
   input logic pend_valid;
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   // decryption starts only above the floor of a ready slot
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       dec_start |-> ready[dec_slot] && dec_ctr > (dec_slot ? floor1 : floor0))
   else $error("decryption starts at or below the replay floor, or on a slot that is not ready");
 
   // one verdict at a time
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
       {ev_pass, ev_mismatch, ev_replay, ev_nokey}
   ))
   else $error("two verdicts in one cycle");
 
   // Loss holds no SMF, so no verdict is ever given in Loss
-  assert property (@(posedge clk) disable iff (!rst_n) in_loss |-> !cur_valid && !pend_valid)
+  assert property (@(posedge clk) disable iff (in_reset) in_loss |-> !cur_valid && !pend_valid)
   else $error("an SMF is held in Loss");
 
 endmodule

@@ -12,8 +12,12 @@ module kd_sec_rx_sva (
     input logic ghs_in_abort
 );
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   // a load of the other slot in a gap leaves the hash of the SMF in progress alone
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rx_ghs_on && key_ld && key_ld_slot != ghs_in_slot && !in_valid && !zeroize && cfg_secure
       |=> !ghs_in_abort)
   else $error("a key load of the standby slot ended the receive GHASH");

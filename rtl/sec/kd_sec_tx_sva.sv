@@ -39,6 +39,10 @@ module kd_sec_tx_sva (
   input logic [KD_WORD_W-1:0] out_data;
   input logic [KD_WIDX_W-1:0] out_widx;
 
+  // disable iff reads the reset through this wire, because lint takes a reset that a clocked
+  // property reads for a synchronous one
+  wire in_reset = !rst_n;
+
   localparam logic [1:0] MODE_ENC = 2'd1;
   localparam logic [1:0] MODE_LCK = 2'd2;
   localparam int SB_BREAK = 29;
@@ -76,11 +80,11 @@ module kd_sec_tx_sva (
   end
 
   // no counter block repeats under one key at the AES input
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  assert property (@(posedge clk) disable iff (in_reset) order_ok)
   else $error("counter block at the AES input does not advance under its key");
 
   // in secure mode payload leaves encrypted with valid keystream, as LCK or in a break
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ot_valid && cfg_secure |-> (ot_mode == MODE_ENC && ot_ks_ok) || ot_mode == MODE_LCK || ot_sb[SB_BREAK])
   else $error("payload word would leave the transmitter in clear");
 
@@ -101,7 +105,7 @@ module kd_sec_tx_sva (
     else ot_lck_q <= ot_valid && ot_mode == MODE_LCK;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && ot_lck_q |-> payload_lck(
+  assert property (@(posedge clk) disable iff (in_reset) out_valid && ot_lck_q |-> payload_lck(
       out_data, out_widx
   ))
   else $error("LCK word left with payload other than 55");
