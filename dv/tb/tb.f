@@ -11,3 +11,4 @@ dv/tb/kd_tb_line_mon.sv
 dv/tb/kd_tb_apb.sv
 dv/tb/kd_tb_tests.sv
 dv/tb/tb_otne.sv
+dv/tb/kd_tb_known_outputs.sv
