@@ -23,4 +23,4 @@ test-ram-sec: model-lib
 	$(call kd_sim,dv/ram/tb_sec_macro.f,tb_sec,1,+TEST=ecc_sideband $(SEC_RAND),$(BUILD)/ram/sec_sideband.log)
 
 test-ram-otne: model-lib
-	$(call kd_sim,dv/ram/tb_otne_macro.f,tb_otne,2,+TEST=clean $(call kd_rand_init,2,kd_otne),$(BUILD)/ram/otne.log)
+	$(call kd_sim,dv/ram/tb_otne_macro.f,tb_otne,2,+TEST=clean $(call tb_start,ram-otne,2),$(BUILD)/ram/otne.log)

@@ -1,9 +1,18 @@
-# top-level tests: two instances back to back, every register starting from a random value
+# top-level tests: two instances back to back
 
 TESTS += test-tb-line-check
 
 test-tb-line-check: model-lib
 	$(call kd_sim,dv/tb/tb_line_check.f,tb_line_check,1,,$(BUILD)/tb/line_check.log)
+
+# Start state. The runs named here start every register of both instances from a random two-state
+# value drawn from the seed, because in resets, zeroize, register accesses, recovery and the campaign
+# a value that neither reset nor software sets is most likely to matter. The others start from X,
+# which costs about a third less processor time. kd_tb_known_outputs.sv fails any run with an X or Z
+# at a checked output, so an X start cannot hide an unknown value.
+TB_RANDOM_START := preset dreset dreset-config regs regs-presetn-status zeroize recovery-low \
+	recovery-high campaign campaign-seeds campaign-deck
+tb_start = $(if $(filter $(1),$(TB_RANDOM_START)),$(call kd_rand_init,$(2),kd_otne))
 
 # kd_tb_test: name, seed, plusargs, and the plusargs that shorten its coverage run.
 # One line adds a test to make test. Coverage runs the tests named in COV_TB_RUNS of dv/cov/test.mk.
@@ -17,7 +26,7 @@ tb_args_$(1) := $(3)
 tb_cov_args_$(1) := $(4)
 .PHONY: test-tb-$(1)
 test-tb-$(1): model-lib
-	$$(call kd_sim,dv/tb/tb.f,tb_otne,$(2),$(3) $$(call kd_rand_init,$(2),kd_otne),$$(BUILD)/tb/$(1).log)
+	$$(call kd_sim,dv/tb/tb.f,tb_otne,$(2),$(3) $$(call tb_start,$(1),$(2)),$$(BUILD)/tb/$(1).log)
 endef
 
 # traffic, clean and bypass windows, latency, key rotation and resets
@@ -44,12 +53,12 @@ CAMPAIGN_SEEDS ?= 101 102 103 104
 campaign-seeds: $(addprefix campaign-seed-,$(CAMPAIGN_SEEDS))
 
 campaign-seed-%: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,$*,+TEST=campaign +FAULTS=40 $(call kd_rand_init,$*,kd_otne),$(BUILD)/tb/campaign_seed_$*.log)
+	$(call kd_sim,dv/tb/tb.f,tb_otne,$*,+TEST=campaign +FAULTS=40 $(call tb_start,campaign-seeds,$*),$(BUILD)/tb/campaign_seed_$*.log)
 
 # the deck campaign of the coverage run, in the simulator on the same seed (make campaign-deck)
 .PHONY: campaign-deck
 campaign-deck: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,12,$(tb_cov_args_campaign) $(tb_args_campaign) $(call kd_rand_init,12,kd_otne),$(BUILD)/tb/campaign_deck.log)
+	$(call kd_sim,dv/tb/tb.f,tb_otne,12,$(tb_cov_args_campaign) $(tb_args_campaign) $(call tb_start,campaign-deck,12),$(BUILD)/tb/campaign_deck.log)
 
 # corner cases of the requirements, and the bring-up ladder
 $(eval $(call kd_tb_test,header-codeword,13,+TEST=header-codeword,+SMFS=2))
@@ -81,7 +90,7 @@ test-regs-header:
 TESTS += test-tb-regs-presetn-status
 .PHONY: test-tb-regs-presetn-status
 test-tb-regs-presetn-status: model-lib
-	$(call kd_sim,dv/tb/tb.f,tb_otne,28,+TEST=regs-presetn-status $(call kd_rand_init,28,kd_otne),$(BUILD)/tb/regs-presetn-status.log)
+	$(call kd_sim,dv/tb/tb.f,tb_otne,28,+TEST=regs-presetn-status $(call tb_start,regs-presetn-status,28),$(BUILD)/tb/regs-presetn-status.log)
 
 # Hazard runs: loads of the outgoing transmit slot, hash key tables under back-to-back loads, delay
 # buffer double errors right after a break, and deskew with the line valid on every cycle (also
@@ -92,7 +101,7 @@ define kd_tb_hazard
 $(if $(filter $(1),$(TB_HAZARD_XFAIL)),TESTS_XFAIL,TESTS) += $(1)
 .PHONY: $(1)
 $(1): model-lib
-	$$(call $(if $(filter $(1),$(TB_HAZARD_XFAIL)),kd_sim_xfail,kd_sim),$(2),tb_otne,$(3),$(4) $$(call kd_rand_init,$(3),kd_otne),$$(BUILD)/tb/$(1:test-%=%).log)
+	$$(call $(if $(filter $(1),$(TB_HAZARD_XFAIL)),kd_sim_xfail,kd_sim),$(2),tb_otne,$(3),$(4) $$(call tb_start,$(1:test-%=%),$(3)),$$(BUILD)/tb/$(1:test-%=%).log)
 endef
 
 $(eval $(call kd_tb_hazard,test-tb-slot-drain,dv/tb/tb.f,41,+TEST=slot-drain))
