@@ -247,6 +247,8 @@ def main():
     parser.add_argument("--missed", default=None, help="write the points never hit here")
     parser.add_argument("--testplan", required=True)
     parser.add_argument("--points", required=True)
+    parser.add_argument("--each", action="append", default=[],
+                        help="sources under this path must each reach --min on their own")
     args = parser.parse_args()
 
     coverage = read_coverage(args.merged)
@@ -312,6 +314,20 @@ def main():
         else:
             print(f"note: {name} has no points (no procedural code or function)")
 
+    # Sources that must reach the minimum on their own, not only within their unit
+    below = []
+    for name in sorted(modules):
+        if not any(name.startswith(prefix) for prefix in args.each):
+            continue
+        for kind in ("line", "branch"):
+            if modules[name][kind][1] and percent(*modules[name][kind]) < args.min:
+                below.append(f"{name} {kind}s {percent(*modules[name][kind]):.1f}%")
+                print(f"FAIL {name}: {kind}s {figure(modules[name][kind]).strip()}, below {args.min:.0f}%")
+    for prefix in args.each:
+        if not any(name.startswith(prefix) for name in modules):
+            below.append(f"{prefix} in no run")
+            print(f"FAIL {prefix}: no source measured")
+
     # Exclusions name lines, so an edit above one can move it onto a blank line or another point.
     # One that matches nothing has moved, and the list must be corrected before the figure counts.
     stale = [rule for rule in rules if not rule["used"]]
@@ -357,6 +373,8 @@ def main():
         verdicts.append(f"no line or branch points of rtl/ in {args.merged}")
     elif line_pct < args.min or branch_pct < args.min:
         verdicts.append(f"coverage below {args.min:.0f}% (lines {line_pct:.1f}%, branches {branch_pct:.1f}%)")
+    if below:
+        verdicts.append(f"{len(below)} sources below {args.min:.0f}% on their own")
     if stale:
         verdicts.append(f"{len(stale)} exclusions match no point")
     if unmeasured:

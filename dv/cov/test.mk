@@ -2,6 +2,8 @@
 
 COV_BUILD := $(BUILD)/cov
 COV_MIN := 90
+# sources that must reach COV_MIN each, not only in the figure of their folder
+COV_EACH := rtl/tcm/ rtl/tti/ rtl/common/kd_ram_1p.v
 COV_OPT ?= -O1
 COV_TIMEOUT ?= 2400
 
@@ -16,7 +18,7 @@ COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --
 	-LDFLAGS $(abspath $(COV_MODEL)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(COV_MODEL)))
 
 # testbenches: file list and top; tb is the top-level bench shared by every top-level run
-COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain lrx ltx ltx_lrx mgt ohp sec line_check
+COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain lrx ltx ltx_lrx mgt ohp sec line_check tcm tti
 cov_list_aes := dv/aes/tb_aes.f
 cov_list_fenc := dv/fec/tb_fenc.f
 cov_list_fdec := dv/fec/tb_fdec.f
@@ -29,6 +31,8 @@ cov_list_ltx_lrx := dv/ltx/tb_ltx_lrx.f
 cov_list_mgt := dv/mgt/tb_mgt.f
 cov_list_ohp := dv/ohp/tb_ohp.f
 cov_list_sec := dv/sec/tb_sec.f
+cov_list_tcm := dv/tcm/tb_tcm.f
+cov_list_tti := dv/tti/tb_tti.f
 cov_list_tb := dv/tb/tb.f
 cov_list_line_check := dv/tb/tb_line_check.f
 cov_top = $(if $(filter tb,$(1)),tb_otne,tb_$(1))
@@ -39,8 +43,9 @@ cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 # The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
 # plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
 COV_UNIT_RUNS = $(filter-out $(COV_UNIT_SKIP),fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr \
-	frm-txg frm-rx frm_chain-1 ltx-1 ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 \
-	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS)))
+	frm-txg frm-rx frm_chain-1 ltx-1 ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 tcm-1 \
+	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS)) \
+	$(addprefix tti-,$(TTI_TESTS)) tti-basic_frame408)
 
 # Unit runs that reach no line, branch, cover point or bin that the other runs miss. The merge of
 # all runs and the merge without these give the same report but for the hit counts (README.rst).
@@ -89,18 +94,20 @@ cov_seed_frm-rx := 3
 cov_seed = $(or $(cov_seed_$(1)),$(cov_seed_by_bench))
 cov_seed_by_bench = $(if $(filter tb,$(call cov_bench,$(1))),$(tb_seed_$(call cov_tag,$(1))),$(if \
 	$(filter lrx,$(call cov_bench,$(1))),$(call lrx_arg,2,$(call cov_tag,$(1))),$(if \
-	$(filter sec line_check,$(call cov_bench,$(1))),1,$(call cov_tag,$(1)))))
+	$(filter sec line_check tti,$(call cov_bench,$(1))),1,$(call cov_tag,$(1)))))
 
 cov_args_frm-scr := +SEED=1 +PART=scr
 cov_args_frm-txg := +SEED=2 +PART=txg
 cov_args_frm-rx := +SEED=3 +PART=rx
+cov_seed_tti-basic_frame408 := 2
+cov_args_tti-basic_frame408 := +TEST=basic +PERIOD=408
 cov_args_lrx = +MODE=$(call lrx_arg,1,$(1)) +SEED=$(call lrx_arg,2,$(1)) +VALID=$(call lrx_arg,3,$(1)) \
 	$(if $(call lrx_arg,4,$(1)),+START=$(call lrx_arg,4,$(1)) +FRAMES=12)
 cov_args = $(or $(cov_args_$(1)),$(call cov_args_by_bench,$(call cov_bench,$(1)),$(call cov_tag,$(1))))
 cov_args_by_bench = $(if $(filter tb,$(1)),$(tb_cov_args_$(2)) $(tb_args_$(2)),$(if \
-	$(filter lrx,$(1)),$(call cov_args_lrx,$(2)),$(if $(filter sec,$(1)),+TEST=$(2),$(if \
+	$(filter lrx,$(1)),$(call cov_args_lrx,$(2)),$(if $(filter sec tti,$(1)),+TEST=$(2),$(if \
 	$(filter $(COV_SEEDED),$(1)),+SEED=$(2)))))
-COV_SEEDED := aes frm_chain ltx ltx_lrx mgt ohp
+COV_SEEDED := aes frm_chain ltx ltx_lrx mgt ohp tcm
 
 # Every register and every testbench variable without an initializer starts from a random value
 # drawn from the run's seed, as the simulator runs start the design. The output is line-buffered,
@@ -208,7 +215,7 @@ define cov_merge
 	@rm -rf $(1)/annotated
 	@verilator_coverage --annotate $(1)/annotated --annotate-min 1 $(1)/merged.dat > /dev/null
 	@$(PYTHON) dv/cov/cov_report.py --exclude dv/cov/exclude.txt --testplan dv/cov/testplan.rst \
-	  --points dv/cov/kd_cov_points.sv --min $(COV_MIN) --missed $(1)/missed.txt \
+	  --points dv/cov/kd_cov_points.sv --min $(COV_MIN) $(addprefix --each ,$(COV_EACH)) --missed $(1)/missed.txt \
 	  $(1)/merged.dat > $(1)/report.txt; rc=$$?; cat $(1)/report.txt; exit $$rc
 endef
 
