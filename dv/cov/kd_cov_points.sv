@@ -173,6 +173,170 @@ module kd_cov_ohp (
   ohp_sm_bei: cover property (ev_sm_bei != 0);
 endmodule
 
+module kd_cov_tcm_tx (
+    input logic clk,
+    input logic rst_n,
+    input logic frame_start,
+    input logic [5:0] source
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  tcm_tx_source: cover property (frame_start && source != '0);
+  tcm_tx_transparent: cover property (frame_start && source != '0 && ~source != '0);
+endmodule
+
+module kd_cov_tcm_rx (
+    input logic clk,
+    input logic rst_n,
+    input logic rec_valid,
+    input logic rec_qualified,
+    input logic [11:0] rec_mode
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // mode 3 is reserved and acts as transparent
+  logic [5:0] monitor, sink, transparent;
+  always_comb begin
+    for (int level = 0; level < 6; level++) begin
+      monitor[level] = rec_mode[2*level+:2] == 2'd1;
+      sink[level] = rec_mode[2*level+:2] == 2'd2;
+      transparent[level] = !monitor[level] && !sink[level];
+    end
+  end
+
+  wire frame = rec_valid && rec_qualified;
+
+  tcm_rx_transparent: cover property (frame && transparent != '0 && (monitor | sink) != '0);
+  tcm_rx_monitor: cover property (frame && monitor != '0);
+  tcm_rx_sink: cover property (frame && sink != '0);
+endmodule
+
+module kd_cov_tcm_level (
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+    input logic tim,
+    input logic tim_act,
+    input logic line_fail,
+    input logic st_ltc,
+    input logic st_ais,
+    input logic st_lck,
+    input logic st_oci,
+    input logic st_iae,
+    input logic st_biae,
+    input logic st_bdi,
+    input logic st_tsf
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire maintenance = st_ltc || st_ais || st_lck || st_oci;
+
+  tcm_ltc: cover property (st_ltc && !$past(st_ltc));
+  tcm_ais: cover property (st_ais && !$past(st_ais));
+  tcm_lck: cover property (st_lck && !$past(st_lck));
+  tcm_oci: cover property (st_oci && !$past(st_oci));
+  tcm_iae: cover property (st_iae && !$past(st_iae));
+  tcm_biae: cover property (st_biae && !$past(st_biae));
+  tcm_bdi: cover property (st_bdi && !$past(st_bdi));
+  tcm_tsf: cover property (st_tsf && !$past(st_tsf));
+  tcm_tim: cover property (active && tim_act && tim && !$past(tim));
+  tcm_tsf_tim_alone: cover property (st_tsf && !$past(st_tsf) &&
+                                     $past(active && tim && tim_act && !maintenance && !line_fail));
+endmodule
+
+module kd_cov_tcm_dm (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic accept,
+    input logic running,
+    input logic finish,
+    input logic frame_fail,
+    input logic line_fail,
+    input logic mode_fail,
+    input logic limit_fail
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  tcm_dm_done: cover property (finish);
+  tcm_dm_failed_unqualified: cover property (running && frame_fail && !line_fail && !mode_fail &&
+                                              !limit_fail);
+  tcm_dm_failed_line: cover property (running && line_fail);
+  tcm_dm_failed_limit: cover property (running && limit_fail);
+  tcm_dm_failed_mode: cover property (running && mode_fail);
+  tcm_dm_refused: cover property (start && !accept);
+endmodule
+
+// A window command is followed from its pulse to its done. The RAM words that the sequencer
+// reads or writes for the fetches and received bytes while the command waits are marked, so a
+// window access to a marked word met the sequencer on that word.
+module kd_cov_tti #(
+    parameter ADDR_W = 10
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic win_wr,
+    input logic win_rd,
+    input logic win_validate,
+    input logic win_invalidate,
+    input logic win_done,
+    input logic win_rvalid,
+    input logic win_runcorr,
+    input logic [7:0] tim,
+    input logic grant_fetch,
+    input logic grant_rx,
+    input logic grant_win,
+    input logic [ADDR_W-1:0] op_addr
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic open_rd, open_wr, open_validate, open_invalidate;
+  logic [2**ADDR_W-1:0] met;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_rd <= 1'b0;
+      open_wr <= 1'b0;
+      open_validate <= 1'b0;
+      open_invalidate <= 1'b0;
+      met <= '0;
+    end else if (win_wr || win_rd || win_validate || win_invalidate) begin
+      open_rd <= win_rd;
+      open_wr <= win_wr;
+      open_validate <= win_validate;
+      open_invalidate <= win_invalidate;
+      met <= '0;
+    end else begin
+      if (win_done) begin
+        open_rd <= 1'b0;
+        open_wr <= 1'b0;
+        open_validate <= 1'b0;
+        open_invalidate <= 1'b0;
+      end
+      if ((open_rd || open_wr) && (grant_fetch || grant_rx)) met[op_addr] <= 1'b1;
+    end
+  end
+
+  tti_win_write: cover property (win_done && open_wr);
+  tti_win_read: cover property (win_done && open_rd && win_rvalid && !win_runcorr);
+  tti_win_validate: cover property (win_done && open_validate);
+  tti_win_invalidate: cover property (win_done && open_invalidate);
+  tti_win_read_not_valid: cover property (win_done && open_rd && !win_rvalid);
+  tti_win_uncorrectable: cover property (win_done && open_rd && win_runcorr);
+  tti_win_meets_sequencer: cover property (grant_win && (open_rd || open_wr) && met[op_addr]);
+  tti_tim: cover property ((tim & ~$past(tim)) != '0);
+endmodule
+
 bind kd_lrx kd_cov_lrx u_cov_lrx (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -256,4 +420,68 @@ bind kd_ohp kd_cov_ohp u_cov_ohp (
     .ev_sm_bip  (ev_sm_bip),
     .ev_pm_bip  (ev_pm_bip),
     .ev_sm_bei  (ev_sm_bei)
+);
+
+bind kd_tcm_tx kd_cov_tcm_tx u_cov_tcm_tx (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .frame_start(frame_start),
+    .source     (source_q)
+);
+
+bind kd_tcm_rx kd_cov_tcm_rx u_cov_tcm_rx (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rec_valid    (rec_valid),
+    .rec_qualified(rec_qualified),
+    .rec_mode     (rec_mode)
+);
+
+bind kd_tcm_lvl_rx kd_cov_tcm_level u_cov_tcm_level (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .active   (active),
+    .tim      (tim),
+    .tim_act  (tim_act),
+    .line_fail(lof || lom || !lane_align),
+    .st_ltc   (st_ltc),
+    .st_ais   (st_ais),
+    .st_lck   (st_lck),
+    .st_oci   (st_oci),
+    .st_iae   (st_iae),
+    .st_biae  (st_biae),
+    .st_bdi   (st_bdi),
+    .st_tsf   (st_tsf)
+);
+
+bind kd_tcm_dm kd_cov_tcm_dm u_cov_tcm_dm (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .accept    (accept),
+    .running   (running),
+    .finish    (finish),
+    .frame_fail(frame_fail),
+    .line_fail (line_fail),
+    .mode_fail (mode_fail),
+    .limit_fail(limit_fail)
+);
+
+bind kd_tti kd_cov_tti #(
+    .ADDR_W(KD_TTI_ADDR_W)
+) u_cov_tti (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .win_wr        (win_wr),
+    .win_rd        (win_rd),
+    .win_validate  (win_validate),
+    .win_invalidate(win_invalidate),
+    .win_done      (win_done),
+    .win_rvalid    (win_rvalid),
+    .win_runcorr   (win_runcorr),
+    .tim           (tim),
+    .grant_fetch   (grant_fetch),
+    .grant_rx      (grant_rx),
+    .grant_win     (grant_win),
+    .op_addr       (op_addr)
 );
