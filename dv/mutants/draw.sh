@@ -6,7 +6,12 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
 count=${1:-30}
-units=(lrx ltx frm fec sec ohp mgt)
+shift || true
+only=("$@")
+units=(lrx ltx frm fec sec ohp mgt tcm tti)
+# a shared file drawn as a unit of its own
+single=(rtl/common/kd_ram_1p.v)
+min_rows=4
 
 cd "$root"
 work=$(mktemp -d)
@@ -27,28 +32,27 @@ test_for() {
     rtl/sec/*) echo test-sec-basic ;;
     rtl/ohp/*) echo test-ohp ;;
     rtl/mgt/*) echo test-mgt ;;
+    rtl/tcm/*) echo test-tcm ;;
+    rtl/tti/* | rtl/common/kd_ram_1p.v) echo test-tti ;;
   esac
 }
 
-# candidates, less lines already in the table
+# candidates with their unit in front
 files=()
 for unit in "${units[@]}"; do
   files+=(rtl/"$unit"/*.v)
 done
-perl "$here/operators.pl" list "${files[@]}" | sort -t$'\t' -k1,1 -k2,2n >"$work/candidates"
-next_id=1
-if [[ -f $table ]]; then
-  tail -n +2 "$table" | cut -f2,3 >"$work/drawn"
-  grep -v -F -f <(sed 's/$/\t/' "$work/drawn") "$work/candidates" >"$work/fresh" || true
-  mv "$work/fresh" "$work/candidates"
-  next_id=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -n 1 | sed 's/^0*//') + 1))
-else
-  printf 'id\tfile\tline\toperator\told\tnew\tkind\ttest\n' >"$table"
-fi
+files+=("${single[@]}")
+perl "$here/operators.pl" list "${files[@]}" | sort -t$'\t' -k1,1 -k2,2n |
+  awk -F'\t' -v OFS='\t' '{ n = split($1, path, "/"); unit = path[2]
+    if (unit == "common") { unit = path[n]; sub(/\.v$/, "", unit) }
+    print unit, $0 }' >"$work/candidates"
 
-# quota per unit and kind: half control, half datapath, each by largest remainder
-awk -F'\t' -v total="$count" '
-  { split($1, path, "/"); key = path[2] "\t" $3; lines[key]++; kind[$3]++ }
+# Quota per unit and kind over every candidate, drawn or not: half control, half datapath, each by
+# largest remainder. With units named, only their quotas are kept, and each gets at least
+# min_rows, half of them control.
+awk -F'\t' -v total="$count" -v only="${only[*]}" -v floor=$((min_rows / 2)) '
+  { key = $1 "\t" $4; lines[key]++; kind[$4]++ }
   END {
     half["control"] = int(total / 2); half["datapath"] = total - int(total / 2)
     for (key in lines) {
@@ -63,13 +67,29 @@ awk -F'\t' -v total="$count" '
         quota[best]++; rest[best] = -1; given[k]++
       }
     }
-    for (key in quota) print key "\t" quota[key]
+    split(only, names, " "); for (i in names) named[names[i]] = 1
+    for (key in quota) {
+      split(key, part, "\t")
+      if (only == "") print key "\t" quota[key]
+      else if (part[1] in named) print key "\t" (quota[key] < floor ? floor : quota[key])
+    }
   }' "$work/candidates" >"$work/quota"
+
+# less lines already in the table
+next_id=1
+if [[ -f $table ]]; then
+  tail -n +2 "$table" | cut -f2,3 >"$work/drawn"
+  grep -v -F -f <(sed 's/^/\t/; s/$/\t/' "$work/drawn") "$work/candidates" >"$work/fresh" || true
+  mv "$work/fresh" "$work/candidates"
+  next_id=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -n 1 | sed 's/^0*//') + 1))
+else
+  printf 'id\tfile\tline\toperator\told\tnew\tkind\ttest\n' >"$table"
+fi
 
 # one shuffle with a fixed source, then fill each quota in drawn order
 shuf --random-source=<(yes kildare) "$work/candidates" |
-  awk -F'\t' 'NR == FNR { quota[$1 "\t" $2] = $3; next }
-    { split($1, path, "/"); key = path[2] "\t" $3; if (taken[key] < quota[key]) { taken[key]++; print } }' \
+  awk -F'\t' -v OFS='\t' 'NR == FNR { quota[$1 "\t" $2] = $3; next }
+    { key = $1 "\t" $4; if (taken[key] < quota[key]) { taken[key]++; $1 = ""; print substr($0, 2) } }' \
     "$work/quota" - | sort -t$'\t' -k1,1 -k2,2n >"$work/drawn"
 
 id=$next_id
