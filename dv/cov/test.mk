@@ -43,7 +43,7 @@ cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 # The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
 # plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
 COV_UNIT_RUNS = $(filter-out $(COV_UNIT_SKIP),fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr \
-	frm-txg frm-rx frm_chain-1 ltx-1 ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 tcm-1 \
+	frm-txg frm-rx frm_chain-1 ltx-1 ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 tcm-1 tcm-5 \
 	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS)) \
 	$(addprefix tti-,$(TTI_TESTS)) tti-basic_frame408)
 
