@@ -6,15 +6,27 @@ here=$(cd "$(dirname "$0")" && pwd)
 out=${MUTANT_BUILD:-$(cd "$here/../.." && pwd)/build/mutants}
 id=$1
 depth=${2:-5}
+# parameter values of the instance to prove, NAME=VALUE, when they differ from the defaults
+shift $(($# < 2 ? $# : 2))
+params=("$@")
 
 file=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$here/mutants.tsv")
 top=$(basename "$file" .v)
 unit=$(dirname "$file")
 [[ -d $out/base && -d $out/$id ]] || { echo "run run.sh $id first"; exit 1; }
 
-# gold is the unchanged copy, gate the mutated one
+# Gold is the unchanged copy, gate the mutated one. The RAM macro model is read as a black box,
+# so the macro form of a RAM wrapper compares at the macro pins.
 design() {
-  echo "read -sv -I $1/rtl/include $1/rtl/common/*.v $1/$unit/*.v"
+  echo "read_verilog -lib $1/dv/ram/fakeram7_256x32.v"
+  if [[ $unit == rtl/common ]]; then
+    echo "read -sv -I $1/rtl/include $1/rtl/common/*.v"
+  else
+    echo "read -sv -I $1/rtl/include $1/rtl/common/*.v $1/$unit/*.v"
+  fi
+  for param in "${params[@]}"; do
+    echo "chparam -set ${param%%=*} ${param#*=} $top"
+  done
   echo "prep -top $top"
 }
 
