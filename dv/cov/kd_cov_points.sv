@@ -1,5 +1,8 @@
 // Cover points of the test plan, bound into the units
 
+// A bind port that names no signal of its target would otherwise become an implicit net.
+`default_nettype none
+
 module kd_cov_lrx (
     input logic clk,
     input logic rst_n,
@@ -176,15 +179,15 @@ endmodule
 module kd_cov_tcm_tx (
     input logic clk,
     input logic rst_n,
-    input logic frame_start,
+    input logic field_word,
     input logic [5:0] source
 );
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  tcm_tx_source: cover property (frame_start && source != '0);
-  tcm_tx_transparent: cover property (frame_start && source != '0 && ~source != '0);
+  tcm_tx_source: cover property (field_word && source != '0);
+  tcm_tx_transparent: cover property (field_word && source != '0 && ~source != '0);
 endmodule
 
 module kd_cov_tcm_rx (
@@ -422,11 +425,12 @@ bind kd_ohp kd_cov_ohp u_cov_ohp (
     .ev_sm_bei  (ev_sm_bei)
 );
 
+// word 102 in the insertion stage, with the modes its frame took at word 0
 bind kd_tcm_tx kd_cov_tcm_tx u_cov_tcm_tx (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .frame_start(frame_start),
-    .source     (source_q)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .field_word(valid_s1 && word_a_s1),
+    .source    (source_s1)
 );
 
 bind kd_tcm_rx kd_cov_tcm_rx u_cov_tcm_rx (
@@ -485,3 +489,5 @@ bind kd_tti kd_cov_tti #(
     .grant_win     (grant_win),
     .op_addr       (op_addr)
 );
+
+`default_nettype wire
