@@ -11,7 +11,7 @@ test-tb-line-check: model-lib
 # which costs about a third less processor time. kd_tb_known_outputs.sv fails any run with an X or Z
 # at a checked output, so an X start cannot hide an unknown value.
 TB_RANDOM_START := preset dreset dreset-config regs regs-presetn-status zeroize recovery-low \
-	recovery-high campaign campaign-seeds campaign-deck
+	recovery-high campaign campaign-seeds campaign-deck tti-reset recovery-tcm
 tb_start = $(if $(filter $(1),$(TB_RANDOM_START)),$(call kd_rand_init,$(2),kd_otne))
 
 # kd_tb_test: name, seed, plusargs, and the plusargs that shorten its coverage run.
@@ -138,7 +138,7 @@ $(eval $(call kd_tb_hazard,test-ram-skew-full-valid,dv/ram/tb_otne_macro.f,44,+T
 
 # A top-level run takes minutes where a unit run takes seconds, so the top Makefile starts every
 # top-level run ahead of the unit tests, the longest first, and no core is left with one at the end.
-TB_LONGEST := recovery-high recovery-low campaign traffic mfas-jump bringup empty-slot full-valid \
+TB_LONGEST := recovery-high recovery-low campaign traffic tcm-dm mfas-jump bringup tti recovery-tcm empty-slot full-valid \
 	zeroize dreset tag-codeword mfas-codeword header-codeword rotation preset
 TESTS_FIRST += $(addprefix test-tb-,$(TB_LONGEST)) \
 	$(filter test-tb-% test-ram-otne test-ram-skew%,$(TESTS) $(TESTS_XFAIL))
