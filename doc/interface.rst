@@ -1185,8 +1185,11 @@ transmit layer, whatever the level's ``TX_MODE`` (so each byte of a valid layer 
 multiframe of 64 frames), and one per window access. The expected table and the received copies are read at the unit's own pace, so
 their counts are not fixed by the specification beyond growing while an error stays. The unit
 reads no word of a received copy that it has not written since the datapath reset, and no transmit
-word of a layer that is not valid, so a RAM never written counts nothing unless software reads it
-through the window.
+word of a layer that is not valid, so a RAM never written counts nothing unless software reaches it
+through the window. A window write reads its word first and counts what that read finds, so the first
+writes into words never written since power-up can count errors of the RAM's power-up contents.
+Software should therefore clear the counters (``SNAPSHOT_CLEAR``) and ``TTI_ALARM`` after it has
+loaded the tables.
 
 .. list-table:: Uncorrectable word
    :header-rows: 1
