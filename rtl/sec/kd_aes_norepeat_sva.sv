@@ -25,22 +25,20 @@ module kd_aes_norepeat_sva #(
   bit j0_sent[2][bit [95:0]];
   logic [LANES-1:0] repeat_seen;
 
-  // highest payload counter under the key and IV of a lane once this cycle is in
-  function automatic int unsigned highest_after(int lane);
-    bit slot = blk_slot[lane];
+  // The scoreboards take a lane's block at once, in a function, so that a delete() below sees every
+  // write before it. With nonblocking writes Verilator keeps the entries that a delete() in the same
+  // block removes.
+  function automatic void note_block(int lane);
     bit [95:0] iv = blk_ctr[lane*128+32+:96];
-    int unsigned highest = last_ctr[slot].exists(iv) ? last_ctr[slot][iv] : 0;
-    for (int other = 0; other < LANES; other++) begin
-      if (blk_valid[other] && blk_slot[other] == slot && blk_ctr[other*128+32+:96] == iv &&
-          blk_ctr[other*128+:32] != 1 && blk_ctr[other*128+:32] > highest) begin
-        highest = blk_ctr[other*128+:32];
-      end
+    int unsigned ctr = blk_ctr[lane*128+:32];
+    bit slot = blk_slot[lane];
+    if (ctr == 1) begin
+      j0_sent[slot][iv] = 1'b1;
+    end else if (!last_ctr[slot].exists(iv) || ctr > last_ctr[slot][iv]) begin
+      last_ctr[slot][iv] = ctr;
     end
-    return highest;
   endfunction
 
-  // Lanes of the slot that is loaded in the same cycle are left out, because the load starts that
-  // slot afresh.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int slot = 0; slot < 2; slot++) begin
@@ -54,13 +52,7 @@ module kd_aes_norepeat_sva #(
       end
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (blk_valid[lane] && !(key_ld && blk_slot[lane] == key_ld_slot)) begin
-          if (blk_ctr[lane*128+:32] == 1) begin
-            j0_sent[blk_slot[lane]][blk_ctr[lane*128+32+:96]] <= 1'b1;
-          end else begin
-            last_ctr[blk_slot[lane]][blk_ctr[lane*128+32+:96]] <= highest_after(lane);
-          end
-        end
+        if (blk_valid[lane]) note_block(lane);
       end
       if (key_ld) begin
         last_ctr[key_ld_slot].delete();
