@@ -32,8 +32,8 @@ lint:
 	  msg=$$(verible-verilog-format --verify "$$f" 2>&1 >/dev/null); rc=$$?; \
 	  if [ $$rc -ne 0 ] || [ -n "$$msg" ]; then echo "FAIL format: $$f: $${msg:-exit $$rc}"; bad=1; fi; \
 	done; exit $$bad
-	verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/kd_otne.f --top-module $(TOP)
-	verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/kd_otne.f -F rtl/kd_otne_sva.f --top-module $(TOP)
+	verilator --lint-only -Wall -F rtl/kd_otne.f --top-module $(TOP)
+	verilator --lint-only -Wall -F rtl/kd_otne.f -F rtl/kd_otne_sva.f --top-module $(TOP)
 	slang --quiet -F rtl/kd_otne.f --top $(TOP)
 	slang --quiet -F rtl/kd_otne.f -F rtl/kd_otne_sva.f --top $(TOP)
 
