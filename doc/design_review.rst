@@ -285,5 +285,7 @@ run that covers it.
        checkers
      - Low
      - The functions are automatic, and ``make lint`` runs Verilator and slang with and without the
-       checkers, every waiver with its reason
+       checkers. The checkers' own warnings are fixed in the checkers. The one waiver left in them is
+       the lane receiver checker's, around the constant file whose position function it needs, as the
+       RTL modules wrap their includes
      - ``make lint``
