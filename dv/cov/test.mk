@@ -60,7 +60,7 @@ COV_UNIT_SKIP := aes-2 fdec-1 fec_chain-1 frm-rx frm-scr line_check-1 ltx_lrx-1 
 	sec-forge_hunt sec-forge_switch sec-forge_sync sec-full sec-hdr_flag sec-jump sec-loss \
 	sec-nokey sec-overlap_switch sec-overlap_traffic sec-realign_end sec-reload sec-replay \
 	sec-reset sec-rxload sec-rxload_phase sec-rxload_start sec-secure_on sec-short_gap \
-	sec-stale_slot sec-switch
+	sec-stale_slot sec-switch tcm-1 tti-accept tti-basic tti-basic_frame408 tti-window
 COV_TB_RUNS := campaign zeroize
 
 # A lane cut late in the receiver's count of 240 frames, so that the relock measures lane ages
