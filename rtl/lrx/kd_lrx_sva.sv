@@ -24,6 +24,8 @@ module kd_lrx_sva (
     lane_overflow
 );
 
+  // The position functions and lane states come from the receiver's constant file, so it is read
+  // whole, and the constants that only the receiver uses stay waived.
   /* verilator lint_off UNUSEDPARAM */
   `include "kd_frame.vh"
   `include "kd_lrx.vh"
