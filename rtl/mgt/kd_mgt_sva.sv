@@ -158,19 +158,19 @@ module kd_mgt_sva (
 
   // trail trace window: one access at a time, acknowledged only after the window has answered
   a_win_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (dp_reset) $onehot0(
       {win_wr, win_rd, win_validate, win_invalidate}
   ));
 
   a_win_no_ack_while_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) win_wait |-> !cmd_ack_c);
+  assert property (@(posedge clk) disable iff (dp_reset) win_wait |-> !cmd_ack_c);
 
   a_win_access_then_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (dp_reset)
     win_wr || win_rd || win_validate || win_invalidate |-> win_wait);
 
   a_win_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) win_done |-> win_wait);
+  assert property (@(posedge clk) disable iff (dp_reset) win_done |-> win_wait);
 
   // sticky alarms: a set wins over a clear in the same cycle, and irq follows a cycle later
   reg  [KD_AL_W-1:0] alarm_set_q;

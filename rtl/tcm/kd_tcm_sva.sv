@@ -1,8 +1,5 @@
 // kd_tcm checks
 
-// disable iff reads the reset as a plain signal, which lint takes for a
-// synchronous use of an asynchronous reset
-/* verilator lint_off SYNCASYNCNET */
 module kd_tcm_sva (
     clk,
     rst_n,
@@ -27,6 +24,7 @@ module kd_tcm_sva (
     ev_dm_done,
     ev_dm_failed
 );
+
 
   `include "kd_frame.vh"
   `include "kd_word.vh"
@@ -55,27 +53,30 @@ module kd_tcm_sva (
   input logic [KD_TCM_LEVELS-1:0] ev_dm_done;
   input logic [KD_TCM_LEVELS-1:0] ev_dm_failed;
 
+  // disable iff reads the reset through this wire, so lint sees no synchronous use of it
+  wire in_reset = !rst_n;
+
   localparam FIELD_W = 8 * KD_TCM_FIELD_BYTES;
 
   // fixed stage delays, sideband untouched
   a_tx_valid_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) ##KD_TCM_TX_DELAY tx_out_valid == $past(
+  assert property (@(posedge clk) disable iff (in_reset) ##KD_TCM_TX_DELAY tx_out_valid == $past(
       tx_in_valid, KD_TCM_TX_DELAY
   ));
 
   a_tx_sb_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ##KD_TCM_TX_DELAY tx_out_valid |-> tx_out_sb == $past(
       tx_in_sb, KD_TCM_TX_DELAY
   ));
 
   a_rx_valid_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) ##KD_TCM_RX_DELAY rx_out_valid == $past(
+  assert property (@(posedge clk) disable iff (in_reset) ##KD_TCM_RX_DELAY rx_out_valid == $past(
       rx_in_valid, KD_TCM_RX_DELAY
   ));
 
   a_rx_sb_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ##KD_TCM_RX_DELAY rx_out_valid |-> rx_out_sb == $past(
       rx_in_sb, KD_TCM_RX_DELAY
   ));
@@ -130,7 +131,7 @@ module kd_tcm_sva (
 
   // transparent levels and the DMti bits they pass are never changed on transmit
   a_tx_transparent_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ##KD_TCM_TX_DELAY tx_out_valid |->
       ((tx_out_data ^ $past(
       tx_in_data, KD_TCM_TX_DELAY
@@ -140,7 +141,7 @@ module kd_tcm_sva (
 
   // monitors and transparent levels never change a byte on receive, sinks give zeros
   a_rx_monitor_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ##KD_TCM_RX_DELAY rx_out_valid |->
       ((rx_out_data ^ $past(
       rx_in_data, KD_TCM_RX_DELAY
@@ -149,21 +150,20 @@ module kd_tcm_sva (
   )) == '0);
 
   a_rx_sink_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ##KD_TCM_RX_DELAY rx_out_valid |-> (rx_out_data & $past(
       rx_sunk, KD_TCM_RX_DELAY
   )) == '0);
 
   // a measurement ends once, with a result or a failure
   a_dm_end_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) (ev_dm_done & ev_dm_failed) == '0);
+  assert property (@(posedge clk) disable iff (in_reset) (ev_dm_done & ev_dm_failed) == '0);
 
   a_dm_status_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ((st_dm_running & st_dm_done) | (st_dm_running & st_dm_failed) | (st_dm_done & st_dm_failed)) == '0);
 
 endmodule
-/* verilator lint_on SYNCASYNCNET */
 
 bind kd_tcm kd_tcm_sva u_kd_tcm_sva (
     .clk          (clk),
