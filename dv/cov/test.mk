@@ -33,6 +33,7 @@ cov_list_tb := dv/tb/tb.f
 cov_list_line_check := dv/tb/tb_line_check.f
 cov_top = $(if $(filter tb,$(1)),tb_otne,tb_$(1))
 cov_control_tb := dv/cov/top.vlt
+cov_control_sec := dv/cov/sec.vlt
 cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 
 # Runs are named bench-tag. The unit runs repeat the seeds and plusargs of their simulator runs.
