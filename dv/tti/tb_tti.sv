@@ -308,32 +308,7 @@ module tb_tti;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Drivers
-
-  task automatic fetch_frame(input int mfas);
-    model_fetch(mfas);
-    fetch_mfas_sent = mfas;
-    fetch_open = 1'b1;
-    fetch_age = 0;
-    fetch_valid <= 1'b1;
-    fetch_sb <= '0;
-    fetch_sb[SB_SOF] <= 1'b1;
-    fetch_sb[SB_MFAS_LSB+:8] <= mfas[7:0];
-    @(posedge clk);
-    fetch_valid <= 1'b0;
-    fetch_sb <= '0;
-  endtask
-
-  task automatic rx_frame(input int mfas, input byte unsigned bytes[LAYERS]);
-    model_rx(mfas, bytes);
-    rx_tti_valid <= 1'b1;
-    rx_tti_mfas  <= mfas[7:0];
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      rx_tti_bytes[8*(LAYERS-1-layer)+:8] <= bytes[layer];
-    end
-    @(posedge clk);
-    rx_tti_valid <= 1'b0;
-  endtask
+  // Window commands and traffic
 
   int win_dones = 0;
   int win_cmds = 0;
@@ -342,209 +317,7 @@ module tb_tti;
     if (rst_n && win_done) win_dones++;
   end
 
-  // Issue one window command and wait for its done. A read returns its result.
-  task automatic win_cmd(input cmd_e kind, input bit [1:0] table_sel, input int layer,
-                         input int index, input byte unsigned data, output byte unsigned rdata,
-                         output bit rvalid, output bit runcorr);
-    int wait_cycles = 0;
-    int dones_before = win_dones;
-    win_table <= table_sel;
-    win_layer <= layer[2:0];
-    win_byte  <= index[5:0];
-    win_wdata <= data;
-    case (kind)
-      CMD_WRITE: win_wr <= 1'b1;
-      CMD_READ: win_rd <= 1'b1;
-      CMD_VALIDATE: win_validate <= 1'b1;
-      default: win_invalidate <= 1'b1;
-    endcase
-    win_cmds++;
-    @(posedge clk);
-    win_wr <= 1'b0;
-    win_rd <= 1'b0;
-    win_validate <= 1'b0;
-    win_invalidate <= 1'b0;
-    while (!win_done) begin
-      @(posedge clk);
-      if (++wait_cycles > 200) begin
-        fail("window command never done");
-        break;
-      end
-    end
-    rdata   = win_rdata;
-    rvalid  = win_rvalid;
-    runcorr = win_runcorr;
-    // fields stay until done, as the command crossing holds them
-    @(posedge clk);
-    if (win_dones != dones_before + 1) begin
-      fail($sformatf("window command gave %0d done pulses", win_dones - dones_before));
-    end
-  endtask
-
-  // window write with the model's read-modify-write rule
-  task automatic tti_write(input bit [1:0] table_sel, input int layer, input int index,
-                           input byte unsigned data);
-    byte unsigned rdata;
-    bit rvalid;
-    bit runcorr;
-    bit reaches = 1'b0;
-    bit first = 1'b0;
-    int corr_before = seen_corr;
-    int uncorr_before = seen_uncorr;
-    int word = index / 3;
-    if (table_sel == TABLE_TX && layer != 1) begin
-      int t = tx_index(layer);
-      reaches = 1'b1;
-      first = !tx_written[t][word];
-      tx_written[t][word] = 1'b1;
-      if (tx_err[t][word] == 2) begin
-        begin
-          exp_uncorr++;
-          injected_events++;
-        end
-        // the other bytes go back as read, the first with its two bits still inverted
-        if (index != word * 3) tx_tab[t][word*3] ^= 8'hC0;
-      end else if (tx_err[t][word] == 1) begin
-        begin
-          exp_corr++;
-          injected_events++;
-        end
-      end
-      tx_tab[t][index] = data;
-      tx_err[t][word]  = arm_double ? 2 : arm_single ? 1 : 0;
-    end else if (table_sel == TABLE_EXP && index < 32) begin
-      reaches = 1'b1;
-      first = !exp_written[layer][word];
-      exp_written[layer][word] = 1'b1;
-      if (exp_err[layer][word] == 2) begin
-        begin
-          exp_uncorr++;
-          injected_events++;
-        end
-        if (index != word * 3) exp_tab[layer][word*3] ^= 8'hC0;
-      end else if (exp_err[layer][word] == 1) begin
-        begin
-          exp_corr++;
-          injected_events++;
-        end
-      end
-      exp_tab[layer][index] = data;
-      exp_err[layer][word] = arm_double ? 2 : arm_single ? 1 : 0;
-      tim_unsure[layer] = 2;
-    end
-    if (reaches) begin
-      arm_single = 1'b0;
-      arm_double = 1'b0;
-    end
-    win_cmd(CMD_WRITE, table_sel, layer, index, data, rdata, rvalid, runcorr);
-    // The first write of a word reads what the RAM held at power-up, which may show as an error
-    // of either kind. Those events are taken as seen.
-    if (first) begin
-      exp_corr += seen_corr - corr_before;
-      exp_uncorr += seen_uncorr - uncorr_before;
-    end
-  endtask
-
-  // window read, checked against the model
-  task automatic tti_read_check(input bit [1:0] table_sel, input int layer, input int index,
-                                input bit allow_old = 1'b0);
-    byte unsigned rdata;
-    bit rvalid;
-    bit runcorr;
-    byte unsigned want = 8'h00;
-    byte unsigned want_old = 8'h00;
-    bit want_valid = 1'b0;
-    bit want_uncorr = 1'b0;
-    int word = index / 3;
-    if (table_sel == TABLE_TX && layer != 1) begin
-      int t = tx_index(layer);
-      want_valid = tx_val[t];
-      if (tx_err[t][word] == 2) begin
-        want_uncorr = 1'b1;
-        begin
-          exp_uncorr++;
-          injected_events++;
-        end
-      end else begin
-        want = tx_tab[t][index];
-        if (tx_err[t][word] == 1) begin
-          exp_corr++;
-          injected_events++;
-        end
-      end
-    end else if (table_sel == TABLE_EXP && index < 32) begin
-      want_valid = exp_val[layer];
-      if (exp_err[layer][word] == 2) begin
-        want_uncorr = 1'b1;
-        begin
-          exp_uncorr++;
-          injected_events++;
-        end
-      end else begin
-        want = exp_tab[layer][index];
-        if (exp_err[layer][word] == 1) begin
-          exp_corr++;
-          injected_events++;
-        end
-      end
-    end else if (table_sel == TABLE_ACC) begin
-      want_valid = rx_val[layer];
-      if (rx_val[layer]) begin
-        want = acc[layer][index];
-        want_old = acc_old[layer][index];
-      end
-    end
-    win_cmd(CMD_READ, table_sel, layer, index, 8'h00, rdata, rvalid, runcorr);
-    checks++;
-    if (rvalid !== want_valid || runcorr !== want_uncorr ||
-        !(rdata === want || (allow_old && rdata === want_old))) begin
-      fail($sformatf(
-           "read table %0d layer %0d byte %0d: %02h valid %0b uncorr %0b, expected %02h %0b %0b",
-           table_sel,
-           layer,
-           index,
-           rdata,
-           rvalid,
-           runcorr,
-           want,
-           want_valid,
-           want_uncorr
-           ));
-    end
-  endtask
-
-  task automatic tti_validate(input bit [1:0] table_sel, input int layer, input bit set);
-    byte unsigned rdata;
-    bit rvalid;
-    bit runcorr;
-    if (table_sel == TABLE_TX && layer != 1) tx_val[tx_index(layer)] = set;
-    if (table_sel == TABLE_EXP) begin
-      exp_val[layer] = set;
-      if (set) tim_unsure[layer] = 2;
-    end
-    win_cmd(set ? CMD_VALIDATE : CMD_INVALIDATE, table_sel, layer, 0, 8'h00, rdata, rvalid,
-            runcorr);
-    model_tim_gate();
-  endtask
-
-  task automatic arm(input bit single, input bit double);
-    arm_single |= single;
-    arm_double |= double;
-    inj_ecc_single <= single;
-    inj_ecc_double <= double;
-    @(posedge clk);
-    inj_ecc_single <= 1'b0;
-    inj_ecc_double <= 1'b0;
-  endtask
-
-  task automatic set_mode(input int layer, input int mode);
-    cfg_tim_mode[2*layer+:2] = mode[1:0];
-    model_tim_gate();
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // Traffic: received traces per layer, unqualified frames and MFAS jumps
-
+  // received traces per layer
   byte unsigned far_trace[LAYERS][64];
   int tx_mfas = 0;
   int rx_mfas = 0;
@@ -598,319 +371,555 @@ module tb_tti;
     for (int layer = 0; layer < LAYERS; layer++) pack_exp_val[layer] = exp_val[layer];
   endfunction
 
-  // One frame: fetch at cycle 0, received bytes at 16, then the status check before the end.
-  // The window is left to the caller between frames.
-  task automatic frame(input bit send_rx = 1'b1);
-    byte unsigned bytes[LAYERS];
-    fetch_frame(tx_mfas);
-    tx_mfas = (tx_mfas + 1) % 256;
-    repeat (15) @(posedge clk);
-    if (send_rx && !(drop_rate > 0 && $urandom_range(99) < drop_rate)) begin
-      for (int layer = 0; layer < LAYERS; layer++) bytes[layer] = far_trace[layer][rx_mfas%64];
-      rx_frame(rx_mfas, bytes);
-    end else begin
-      @(posedge clk);
-    end
-    rx_mfas = (rx_mfas + 1) % 256;
-    repeat (period - 20) @(posedge clk);
-    if (check_status) check_outputs();
-    repeat (3) @(posedge clk);
-    frame_count++;
-  endtask
-
-  task automatic frames(input int count, input bit send_rx = 1'b1);
-    repeat (count) frame(send_rx);
-  endtask
-
-  // run to the end of the multiframe being received
-  task automatic to_mf_end();
-    while (rx_mfas % 64 != 0) frame();
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // Loading
-
-  task automatic load_tx(input int layer, input bit validate = 1'b1);
-    for (int index = 0; index < 64; index++) begin
-      tti_write(TABLE_TX, layer, index, 8'($urandom));
-    end
-    if (validate) tti_validate(TABLE_TX, layer, 1'b1);
-  endtask
-
-  // expected SAPI and DAPI as the far trace carries them, with optional mismatches
-  task automatic load_exp(input int layer, input bit sapi_miss, input bit dapi_miss,
-                          input bit validate = 1'b1);
-    for (int index = 0; index < 32; index++) begin
-      byte unsigned value = far_trace[layer][index];
-      if (index == 5 && sapi_miss) value ^= 8'h01;
-      if (index == 20 && dapi_miss) value ^= 8'h80;
-      tti_write(TABLE_EXP, layer, index, value);
-    end
-    if (validate) tti_validate(TABLE_EXP, layer, 1'b1);
+  task automatic set_mode(input int layer, input int mode);
+    cfg_tim_mode[2*layer+:2] = mode[1:0];
+    model_tim_gate();
   endtask
 
   task automatic new_far_trace(input int layer);
     for (int index = 0; index < 64; index++) far_trace[layer][index] = 8'($urandom);
   endtask
 
-  task automatic check_acc_tables(input int layer);
-    for (int index = 0; index < 64; index++) tti_read_check(TABLE_ACC, layer, index);
-  endtask
-
-  task automatic check_tx_tables(input int layer);
-    for (int index = 0; index < 64; index++) tti_read_check(TABLE_TX, layer, index);
-  endtask
-
-  task automatic do_reset();
-    rst_n <= 1'b0;
-    repeat (4) @(posedge clk);
-    model_reset();
-    fetch_open = 1'b0;
-    rst_n <= 1'b1;
-  endtask
-
   // ---------------------------------------------------------------------------------------------
-  // Tests
+  // Drivers and tests
 
-  // every layer loaded, traces received on every layer, each TIM mode on some layer
-  task automatic test_basic();
-    for (int layer = 0; layer < LAYERS; layer++) new_far_trace(layer);
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      if (layer != 1) load_tx(layer);
-      load_exp(layer, layer == 2 || layer == 4 || layer == 7,
-               layer == 3 || layer == 4 || layer == 6);
-      set_mode(layer, layer % 4);
-    end
-    frames(3 * 64 + 10);
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      if (!rx_val[layer]) fail($sformatf("layer %0d not accepted after three multiframes", layer));
-    end
-    check_acc_tables(0);
-    check_acc_tables(7);
-    check_tx_tables(0);
-    check_tx_tables(7);
-    frames(64);
-  endtask
+  // Everything that waits on the clock is a method of this class, because the coverage build
+  // copies a module task into every call, and the tests make hundreds of them.
+  class tti_sequences;
+    task fetch_frame(input int mfas);
+      model_fetch(mfas);
+      fetch_mfas_sent = mfas;
+      fetch_open = 1'b1;
+      fetch_age = 0;
+      fetch_valid <= 1'b1;
+      fetch_sb <= '0;
+      fetch_sb[SB_SOF] <= 1'b1;
+      fetch_sb[SB_MFAS_LSB+:8] <= mfas[7:0];
+      @(posedge clk);
+      fetch_valid <= 1'b0;
+      fetch_sb <= '0;
+    endtask
 
-  // acceptance over changes, unqualified frames, MFAS jumps and an all-zero trace
-  task automatic test_accept();
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      new_far_trace(layer);
-      load_exp(layer, layer % 2 == 1, 1'b0);
-      set_mode(layer, 3);
-    end
-    // start in mid-multiframe
-    rx_mfas = 40;
-    frames(3 * 64 + 30);
-    // a new trace on layers 2 and 5 in mid-multiframe, accepted three complete ones later
-    new_far_trace(2);
-    new_far_trace(5);
-    frames(4 * 64);
-    // An unqualified frame in each of the next multiframes, then clean ones. Layer 4 changes
-    // trace first, and its TIM shows when the new trace is accepted.
-    new_far_trace(4);
-    for (int count = 0; count < 3; count++) begin
-      frames(17);
-      frame(1'b0);
-      frames(46);
-    end
-    frames(3 * 64);
-    // forward and backward jumps of the received MFAS, with a new trace on layer 6
-    new_far_trace(6);
-    rx_mfas = (rx_mfas + 100) % 256;
-    frames(70);
-    rx_mfas = (rx_mfas + 256 - 37) % 256;
-    frames(64 * 4);
-    // a jump of exactly one multiframe at its boundary, one multiframe into a new trace on layer 0
-    to_mf_end();
-    new_far_trace(0);
-    frames(64);
-    rx_mfas = (rx_mfas + 64) % 256;
-    frames(64 * 3 + 5);
-    // an all-zero trace on layer 3 gives no TIM although the expected SAPI differs
-    for (int index = 0; index < 64; index++) far_trace[3][index] = 8'h00;
-    frames(64 * 4);
-    // dropped frames at random on every layer, with a new trace on layer 7
-    new_far_trace(7);
-    drop_rate = 2;
-    frames(64 * 4);
-    drop_rate = 0;
-    frames(64 * 4);
-    check_acc_tables(2);
-    check_acc_tables(3);
-  endtask
+    task rx_frame(input int mfas, input byte unsigned bytes[LAYERS]);
+      model_rx(mfas, bytes);
+      rx_tti_valid <= 1'b1;
+      rx_tti_mfas  <= mfas[7:0];
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        rx_tti_bytes[8*(LAYERS-1-layer)+:8] <= bytes[layer];
+      end
+      @(posedge clk);
+      rx_tti_valid <= 1'b0;
+    endtask
 
-  // TIM modes, expected table rewrites, invalidation, and a double error in the expected table
-  task automatic test_tim();
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      new_far_trace(layer);
-      load_exp(layer, layer >= 4, layer % 2 == 0);
-      set_mode(layer, 1);
-    end
-    frames(3 * 64 + 10);
-    for (int mode = 0; mode < 4; mode++) begin
-      for (int layer = 0; layer < LAYERS; layer++) set_mode(layer, (mode + layer) % 4);
-      frames(2 * 64);
-    end
-    // rewrite the expected SAPI of layer 4 to match, then invalidate and validate layer 6
-    for (int index = 0; index < 16; index++) tti_write(TABLE_EXP, 4, index, far_trace[4][index]);
-    set_mode(4, 1);
-    frames(3 * 64);
-    if (tim[4] !== 1'b0) fail("TIM of layer 4 stays after its expected SAPI was corrected");
-    tti_validate(TABLE_EXP, 6, 1'b0);
-    frames(70);
-    tti_validate(TABLE_EXP, 6, 1'b1);
-    frames(3 * 64);
-    // A double error in the expected DAPI of layer 0 keeps its TIM clear, although the byte
-    // written there differs from the trace.
-    set_mode(0, 2);
-    tti_write(TABLE_EXP, 0, 20, far_trace[0][20]);
-    frames(3 * 64);
-    if (tim[0] !== 1'b0) fail("TIM of layer 0 stays after its expected DAPI was corrected");
-    arm(1'b0, 1'b1);
-    tti_write(TABLE_EXP, 0, 17, far_trace[0][17] ^ 8'h10);
-    exp_counts_exact = 1'b0;
-    tim_unsure[0] = 0;
-    frames(3 * 64);
-    tti_read_check(TABLE_EXP, 0, 16);
-    // repaired by a write into the word, the mismatch of byte 17 now seen
-    tti_write(TABLE_EXP, 0, 15, far_trace[0][15]);
-    frames(3 * 64);
-    if (tim[0] !== 1'b1) fail("no TIM on layer 0 after its expected word was repaired");
-  endtask
-
-  // valid bits, the reset cases and the reads right after a reset
-  task automatic test_validity();
-    byte unsigned rdata;
-    bit rvalid;
-    bit runcorr;
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      new_far_trace(layer);
-      if (layer != 1) load_tx(layer, layer % 2 == 0);
-      load_exp(layer, 1'b1, 1'b1, layer < 4);
-      set_mode(layer, 3);
-    end
-    frames(10);
-    // validate and invalidate in mid-traffic, a write leaves the valid bit alone
-    tti_validate(TABLE_TX, 3, 1'b1);
-    frames(5);
-    tti_validate(TABLE_TX, 0, 1'b0);
-    tti_write(TABLE_TX, 2, tx_mfas % 64, 8'h5A);
-    frames(5);
-    tti_write(TABLE_TX, 4, (tx_mfas + 1) % 64, 8'hA5);
-    frames(3 * 64 + 10);
-    // datapath reset in mid-traffic: valid bits, runs and TIM cleared, tables kept
-    do_reset();
-    tti_read_check(TABLE_TX, 2, 7);
-    tti_read_check(TABLE_ACC, 2, 7);
-    tti_read_check(TABLE_EXP, 2, 7);
-    frames(3 * 64 + 10);
-    // reload by validating the tables as they survived
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      if (layer != 1) tti_validate(TABLE_TX, layer, 1'b1);
-      tti_validate(TABLE_EXP, layer, 1'b1);
-    end
-    frames(3 * 64 + 10);
-    check_tx_tables(5);
-    // PM has no transmit table, and the accepted table cannot be written
-    tti_read_check(TABLE_TX, 1, 3);
-    win_cmd(CMD_WRITE, TABLE_ACC, 0, 3, 8'h11, rdata, rvalid, runcorr);
-    tti_read_check(TABLE_ACC, 0, 3);
-    tti_read_check(TABLE_EXP, 0, 40);
-  endtask
-
-  // injected single and double errors in the transmit table
-  task automatic test_inject();
-    for (int layer = 0; layer < LAYERS; layer++) new_far_trace(layer);
-    load_tx(0);
-    load_tx(2);
-    frames(4);
-    // a single error on SM byte 10 (word 3): corrected on every fetch and read
-    arm(1'b1, 1'b0);
-    tti_write(TABLE_TX, 0, 10, 8'h3C);
-    frames(70);
-    tti_read_check(TABLE_TX, 0, 9);
-    // a double error on TCM1 byte 31 (word 10): bytes 30 to 32 leave as 00
-    arm(1'b0, 1'b1);
-    tti_write(TABLE_TX, 2, 31, 8'hC3);
-    frames(70);
-    tti_read_check(TABLE_TX, 2, 30);
-    tti_read_check(TABLE_TX, 2, 32);
-    // both armed act as a double error on the next write, an ignored write does not take it
-    arm(1'b1, 1'b1);
-    tti_write(TABLE_TX, 1, 0, 8'h00);
-    tti_write(TABLE_TX, 0, 50, 8'h77);
-    frames(70);
-    // a write of one byte repairs the word, the other bytes go back as read
-    tti_write(TABLE_TX, 2, 32, 8'h44);
-    tti_write(TABLE_TX, 0, 49, 8'h12);
-    frames(70);
-    check_tx_tables(0);
-    check_tx_tables(2);
-    // a layer not valid reads no word, so its errors count nothing
-    arm(1'b0, 1'b1);
-    tti_write(TABLE_TX, 0, 0, 8'h01);
-    tti_validate(TABLE_TX, 0, 1'b0);
-    frames(70);
-  endtask
-
-  // window accesses at any time against the fetches and received bytes
-  task automatic test_window();
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      new_far_trace(layer);
-      if (layer != 1) load_tx(layer);
-      load_exp(layer, layer % 3 == 0, 1'b0);
-      set_mode(layer, 3);
-    end
-    frames(3 * 64);
-    fork
-      frames(64 * 3);
-      begin
-        // reads only, so the model holds still; accepted bytes may be of either copy
-        repeat (1500) begin
-          int layer = $urandom_range(LAYERS - 1);
-          int table_sel = $urandom_range(2);
-          repeat ($urandom_range(20)) @(posedge clk);
-          tti_read_check(table_sel[1:0], layer, $urandom_range(table_sel == 1 ? 31 : 63), 1'b1);
+    // Issue one window command and wait for its done. A read returns its result.
+    task win_cmd(input cmd_e kind, input bit [1:0] table_sel, input int layer, input int index,
+                 input byte unsigned data, output byte unsigned rdata, output bit rvalid,
+                 output bit runcorr);
+      int wait_cycles = 0;
+      int dones_before = win_dones;
+      win_table <= table_sel;
+      win_layer <= layer[2:0];
+      win_byte  <= index[5:0];
+      win_wdata <= data;
+      case (kind)
+        CMD_WRITE: win_wr <= 1'b1;
+        CMD_READ: win_rd <= 1'b1;
+        CMD_VALIDATE: win_validate <= 1'b1;
+        default: win_invalidate <= 1'b1;
+      endcase
+      win_cmds++;
+      @(posedge clk);
+      win_wr <= 1'b0;
+      win_rd <= 1'b0;
+      win_validate <= 1'b0;
+      win_invalidate <= 1'b0;
+      while (!win_done) begin
+        @(posedge clk);
+        if (++wait_cycles > 200) begin
+          fail("window command never done");
+          break;
         end
       end
-    join
-    frames(4);
-  endtask
-
-  // transmit MFAS jumps forward and backward, and a write in the cycle of the fetch of its byte
-  task automatic test_mfas_jump();
-    byte unsigned old_byte;
-    for (int layer = 0; layer < LAYERS; layer++) new_far_trace(layer);
-    for (int layer = 0; layer < LAYERS; layer++) if (layer != 1) load_tx(layer);
-    tx_mfas = 7;
-    frames(3);
-    tx_mfas = 32;
-    frames(3);
-    tx_mfas = 200;
-    frames(3);
-    tx_mfas = 13;
-    frames(3);
-    tx_mfas = 255;
-    frames(3);
-    // a write issued with the fetch request of the same byte lands after the fetch
-    old_byte = tx_tab[0][tx_mfas%64];
-    fork
-      fetch_frame(tx_mfas);
-      begin
-        byte unsigned rdata;
-        bit rvalid;
-        bit runcorr;
-        win_cmd(CMD_WRITE, TABLE_TX, 0, tx_mfas % 64, ~old_byte, rdata, rvalid, runcorr);
+      rdata   = win_rdata;
+      rvalid  = win_rvalid;
+      runcorr = win_runcorr;
+      // fields stay until done, as the command crossing holds them
+      @(posedge clk);
+      if (win_dones != dones_before + 1) begin
+        fail($sformatf("window command gave %0d done pulses", win_dones - dones_before));
       end
-    join
-    tx_tab[0][tx_mfas%64] = ~old_byte;
-    repeat (period) @(posedge clk);
-    tx_mfas = (tx_mfas + 64) % 256;
-    frames(2);
-    tx_mfas = (tx_mfas + 255) % 256;
-    frames(2);
-  endtask
+    endtask
+
+    // window write with the model's read-modify-write rule
+    task tti_write(input bit [1:0] table_sel, input int layer, input int index,
+                   input byte unsigned data);
+      byte unsigned rdata;
+      bit rvalid;
+      bit runcorr;
+      bit reaches = 1'b0;
+      bit first = 1'b0;
+      int corr_before = seen_corr;
+      int uncorr_before = seen_uncorr;
+      int word = index / 3;
+      if (table_sel == TABLE_TX && layer != 1) begin
+        int t = tx_index(layer);
+        reaches = 1'b1;
+        first = !tx_written[t][word];
+        tx_written[t][word] = 1'b1;
+        if (tx_err[t][word] == 2) begin
+          begin
+            exp_uncorr++;
+            injected_events++;
+          end
+          // the other bytes go back as read, the first with its two bits still inverted
+          if (index != word * 3) tx_tab[t][word*3] ^= 8'hC0;
+        end else if (tx_err[t][word] == 1) begin
+          begin
+            exp_corr++;
+            injected_events++;
+          end
+        end
+        tx_tab[t][index] = data;
+        tx_err[t][word]  = arm_double ? 2 : arm_single ? 1 : 0;
+      end else if (table_sel == TABLE_EXP && index < 32) begin
+        reaches = 1'b1;
+        first = !exp_written[layer][word];
+        exp_written[layer][word] = 1'b1;
+        if (exp_err[layer][word] == 2) begin
+          begin
+            exp_uncorr++;
+            injected_events++;
+          end
+          if (index != word * 3) exp_tab[layer][word*3] ^= 8'hC0;
+        end else if (exp_err[layer][word] == 1) begin
+          begin
+            exp_corr++;
+            injected_events++;
+          end
+        end
+        exp_tab[layer][index] = data;
+        exp_err[layer][word] = arm_double ? 2 : arm_single ? 1 : 0;
+        tim_unsure[layer] = 2;
+      end
+      if (reaches) begin
+        arm_single = 1'b0;
+        arm_double = 1'b0;
+      end
+      win_cmd(CMD_WRITE, table_sel, layer, index, data, rdata, rvalid, runcorr);
+      // The first write of a word reads what the RAM held at power-up, which may show as an error
+      // of either kind. Those events are taken as seen.
+      if (first) begin
+        exp_corr += seen_corr - corr_before;
+        exp_uncorr += seen_uncorr - uncorr_before;
+      end
+    endtask
+
+    // window read, checked against the model
+    task tti_read_check(input bit [1:0] table_sel, input int layer, input int index,
+                        input bit allow_old = 1'b0);
+      byte unsigned rdata;
+      bit rvalid;
+      bit runcorr;
+      byte unsigned want = 8'h00;
+      byte unsigned want_old = 8'h00;
+      bit want_valid = 1'b0;
+      bit want_uncorr = 1'b0;
+      int word = index / 3;
+      if (table_sel == TABLE_TX && layer != 1) begin
+        int t = tx_index(layer);
+        want_valid = tx_val[t];
+        if (tx_err[t][word] == 2) begin
+          want_uncorr = 1'b1;
+          begin
+            exp_uncorr++;
+            injected_events++;
+          end
+        end else begin
+          want = tx_tab[t][index];
+          if (tx_err[t][word] == 1) begin
+            exp_corr++;
+            injected_events++;
+          end
+        end
+      end else if (table_sel == TABLE_EXP && index < 32) begin
+        want_valid = exp_val[layer];
+        if (exp_err[layer][word] == 2) begin
+          want_uncorr = 1'b1;
+          begin
+            exp_uncorr++;
+            injected_events++;
+          end
+        end else begin
+          want = exp_tab[layer][index];
+          if (exp_err[layer][word] == 1) begin
+            exp_corr++;
+            injected_events++;
+          end
+        end
+      end else if (table_sel == TABLE_ACC) begin
+        want_valid = rx_val[layer];
+        if (rx_val[layer]) begin
+          want = acc[layer][index];
+          want_old = acc_old[layer][index];
+        end
+      end
+      win_cmd(CMD_READ, table_sel, layer, index, 8'h00, rdata, rvalid, runcorr);
+      checks++;
+      if (rvalid !== want_valid || runcorr !== want_uncorr ||
+          !(rdata === want || (allow_old && rdata === want_old))) begin
+        fail($sformatf(
+             "read table %0d layer %0d byte %0d: %02h valid %0b uncorr %0b, expected %02h %0b %0b",
+             table_sel,
+             layer,
+             index,
+             rdata,
+             rvalid,
+             runcorr,
+             want,
+             want_valid,
+             want_uncorr
+             ));
+      end
+    endtask
+
+    task tti_validate(input bit [1:0] table_sel, input int layer, input bit set);
+      byte unsigned rdata;
+      bit rvalid;
+      bit runcorr;
+      if (table_sel == TABLE_TX && layer != 1) tx_val[tx_index(layer)] = set;
+      if (table_sel == TABLE_EXP) begin
+        exp_val[layer] = set;
+        if (set) tim_unsure[layer] = 2;
+      end
+      win_cmd(set ? CMD_VALIDATE : CMD_INVALIDATE, table_sel, layer, 0, 8'h00, rdata, rvalid,
+              runcorr);
+      model_tim_gate();
+    endtask
+
+    task arm(input bit single, input bit double);
+      arm_single |= single;
+      arm_double |= double;
+      inj_ecc_single <= single;
+      inj_ecc_double <= double;
+      @(posedge clk);
+      inj_ecc_single <= 1'b0;
+      inj_ecc_double <= 1'b0;
+    endtask
+
+    // One frame: fetch at cycle 0, received bytes at 16, then the status check before the end.
+    // The window is left to the caller between frames.
+    task frame(input bit send_rx = 1'b1);
+      byte unsigned bytes[LAYERS];
+      fetch_frame(tx_mfas);
+      tx_mfas = (tx_mfas + 1) % 256;
+      repeat (15) @(posedge clk);
+      if (send_rx && !(drop_rate > 0 && $urandom_range(99) < drop_rate)) begin
+        for (int layer = 0; layer < LAYERS; layer++) bytes[layer] = far_trace[layer][rx_mfas%64];
+        rx_frame(rx_mfas, bytes);
+      end else begin
+        @(posedge clk);
+      end
+      rx_mfas = (rx_mfas + 1) % 256;
+      repeat (period - 20) @(posedge clk);
+      if (check_status) check_outputs();
+      repeat (3) @(posedge clk);
+      frame_count++;
+    endtask
+
+    task frames(input int count, input bit send_rx = 1'b1);
+      repeat (count) frame(send_rx);
+    endtask
+
+    // run to the end of the multiframe being received
+    task to_mf_end();
+      while (rx_mfas % 64 != 0) frame();
+    endtask
+
+    // ---------------------------------------------------------------------------------------------
+    // Loading
+
+    task load_tx(input int layer, input bit validate = 1'b1);
+      for (int index = 0; index < 64; index++) begin
+        tti_write(TABLE_TX, layer, index, 8'($urandom));
+      end
+      if (validate) tti_validate(TABLE_TX, layer, 1'b1);
+    endtask
+
+    // expected SAPI and DAPI as the far trace carries them, with optional mismatches
+    task load_exp(input int layer, input bit sapi_miss, input bit dapi_miss,
+                  input bit validate = 1'b1);
+      for (int index = 0; index < 32; index++) begin
+        byte unsigned value = far_trace[layer][index];
+        if (index == 5 && sapi_miss) value ^= 8'h01;
+        if (index == 20 && dapi_miss) value ^= 8'h80;
+        tti_write(TABLE_EXP, layer, index, value);
+      end
+      if (validate) tti_validate(TABLE_EXP, layer, 1'b1);
+    endtask
+
+    task check_acc_tables(input int layer);
+      for (int index = 0; index < 64; index++) tti_read_check(TABLE_ACC, layer, index);
+    endtask
+
+    task check_tx_tables(input int layer);
+      for (int index = 0; index < 64; index++) tti_read_check(TABLE_TX, layer, index);
+    endtask
+
+    task do_reset();
+      rst_n <= 1'b0;
+      repeat (4) @(posedge clk);
+      model_reset();
+      fetch_open = 1'b0;
+      rst_n <= 1'b1;
+    endtask
+
+    // ---------------------------------------------------------------------------------------------
+    // Tests
+
+    // every layer loaded, traces received on every layer, each TIM mode on some layer
+    task test_basic();
+      for (int layer = 0; layer < LAYERS; layer++) new_far_trace(layer);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (layer != 1) load_tx(layer);
+        load_exp(layer, layer == 2 || layer == 4 || layer == 7,
+                 layer == 3 || layer == 4 || layer == 6);
+        set_mode(layer, layer % 4);
+      end
+      frames(3 * 64 + 10);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (!rx_val[layer])
+          fail($sformatf("layer %0d not accepted after three multiframes", layer));
+      end
+      check_acc_tables(0);
+      check_acc_tables(7);
+      check_tx_tables(0);
+      check_tx_tables(7);
+      frames(64);
+    endtask
+
+    // acceptance over changes, unqualified frames, MFAS jumps and an all-zero trace
+    task test_accept();
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        new_far_trace(layer);
+        load_exp(layer, layer % 2 == 1, 1'b0);
+        set_mode(layer, 3);
+      end
+      // start in mid-multiframe
+      rx_mfas = 40;
+      frames(3 * 64 + 30);
+      // a new trace on layers 2 and 5 in mid-multiframe, accepted three complete ones later
+      new_far_trace(2);
+      new_far_trace(5);
+      frames(4 * 64);
+      // An unqualified frame in each of the next multiframes, then clean ones. Layer 4 changes
+      // trace first, and its TIM shows when the new trace is accepted.
+      new_far_trace(4);
+      for (int count = 0; count < 3; count++) begin
+        frames(17);
+        frame(1'b0);
+        frames(46);
+      end
+      frames(3 * 64);
+      // forward and backward jumps of the received MFAS, with a new trace on layer 6
+      new_far_trace(6);
+      rx_mfas = (rx_mfas + 100) % 256;
+      frames(70);
+      rx_mfas = (rx_mfas + 256 - 37) % 256;
+      frames(64 * 4);
+      // a jump of exactly one multiframe at its boundary, one multiframe into a new trace on layer 0
+      to_mf_end();
+      new_far_trace(0);
+      frames(64);
+      rx_mfas = (rx_mfas + 64) % 256;
+      frames(64 * 3 + 5);
+      // an all-zero trace on layer 3 gives no TIM although the expected SAPI differs
+      for (int index = 0; index < 64; index++) far_trace[3][index] = 8'h00;
+      frames(64 * 4);
+      // dropped frames at random on every layer, with a new trace on layer 7
+      new_far_trace(7);
+      drop_rate = 2;
+      frames(64 * 4);
+      drop_rate = 0;
+      frames(64 * 4);
+      check_acc_tables(2);
+      check_acc_tables(3);
+    endtask
+
+    // TIM modes, expected table rewrites, invalidation, and a double error in the expected table
+    task test_tim();
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        new_far_trace(layer);
+        load_exp(layer, layer >= 4, layer % 2 == 0);
+        set_mode(layer, 1);
+      end
+      frames(3 * 64 + 10);
+      for (int mode = 0; mode < 4; mode++) begin
+        for (int layer = 0; layer < LAYERS; layer++) set_mode(layer, (mode + layer) % 4);
+        frames(2 * 64);
+      end
+      // rewrite the expected SAPI of layer 4 to match, then invalidate and validate layer 6
+      for (int index = 0; index < 16; index++) tti_write(TABLE_EXP, 4, index, far_trace[4][index]);
+      set_mode(4, 1);
+      frames(3 * 64);
+      if (tim[4] !== 1'b0) fail("TIM of layer 4 stays after its expected SAPI was corrected");
+      tti_validate(TABLE_EXP, 6, 1'b0);
+      frames(70);
+      tti_validate(TABLE_EXP, 6, 1'b1);
+      frames(3 * 64);
+      // A double error in the expected DAPI of layer 0 keeps its TIM clear, although the byte
+      // written there differs from the trace.
+      set_mode(0, 2);
+      tti_write(TABLE_EXP, 0, 20, far_trace[0][20]);
+      frames(3 * 64);
+      if (tim[0] !== 1'b0) fail("TIM of layer 0 stays after its expected DAPI was corrected");
+      arm(1'b0, 1'b1);
+      tti_write(TABLE_EXP, 0, 17, far_trace[0][17] ^ 8'h10);
+      exp_counts_exact = 1'b0;
+      tim_unsure[0] = 0;
+      frames(3 * 64);
+      tti_read_check(TABLE_EXP, 0, 16);
+      // repaired by a write into the word, the mismatch of byte 17 now seen
+      tti_write(TABLE_EXP, 0, 15, far_trace[0][15]);
+      frames(3 * 64);
+      if (tim[0] !== 1'b1) fail("no TIM on layer 0 after its expected word was repaired");
+    endtask
+
+    // valid bits, the reset cases and the reads right after a reset
+    task test_validity();
+      byte unsigned rdata;
+      bit rvalid;
+      bit runcorr;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        new_far_trace(layer);
+        if (layer != 1) load_tx(layer, layer % 2 == 0);
+        load_exp(layer, 1'b1, 1'b1, layer < 4);
+        set_mode(layer, 3);
+      end
+      frames(10);
+      // validate and invalidate in mid-traffic, a write leaves the valid bit alone
+      tti_validate(TABLE_TX, 3, 1'b1);
+      frames(5);
+      tti_validate(TABLE_TX, 0, 1'b0);
+      tti_write(TABLE_TX, 2, tx_mfas % 64, 8'h5A);
+      frames(5);
+      tti_write(TABLE_TX, 4, (tx_mfas + 1) % 64, 8'hA5);
+      frames(3 * 64 + 10);
+      // datapath reset in mid-traffic: valid bits, runs and TIM cleared, tables kept
+      do_reset();
+      tti_read_check(TABLE_TX, 2, 7);
+      tti_read_check(TABLE_ACC, 2, 7);
+      tti_read_check(TABLE_EXP, 2, 7);
+      frames(3 * 64 + 10);
+      // reload by validating the tables as they survived
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (layer != 1) tti_validate(TABLE_TX, layer, 1'b1);
+        tti_validate(TABLE_EXP, layer, 1'b1);
+      end
+      frames(3 * 64 + 10);
+      check_tx_tables(5);
+      // PM has no transmit table, and the accepted table cannot be written
+      tti_read_check(TABLE_TX, 1, 3);
+      win_cmd(CMD_WRITE, TABLE_ACC, 0, 3, 8'h11, rdata, rvalid, runcorr);
+      tti_read_check(TABLE_ACC, 0, 3);
+      tti_read_check(TABLE_EXP, 0, 40);
+    endtask
+
+    // injected single and double errors in the transmit table
+    task test_inject();
+      for (int layer = 0; layer < LAYERS; layer++) new_far_trace(layer);
+      load_tx(0);
+      load_tx(2);
+      frames(4);
+      // a single error on SM byte 10 (word 3): corrected on every fetch and read
+      arm(1'b1, 1'b0);
+      tti_write(TABLE_TX, 0, 10, 8'h3C);
+      frames(70);
+      tti_read_check(TABLE_TX, 0, 9);
+      // a double error on TCM1 byte 31 (word 10): bytes 30 to 32 leave as 00
+      arm(1'b0, 1'b1);
+      tti_write(TABLE_TX, 2, 31, 8'hC3);
+      frames(70);
+      tti_read_check(TABLE_TX, 2, 30);
+      tti_read_check(TABLE_TX, 2, 32);
+      // both armed act as a double error on the next write, an ignored write does not take it
+      arm(1'b1, 1'b1);
+      tti_write(TABLE_TX, 1, 0, 8'h00);
+      tti_write(TABLE_TX, 0, 50, 8'h77);
+      frames(70);
+      // a write of one byte repairs the word, the other bytes go back as read
+      tti_write(TABLE_TX, 2, 32, 8'h44);
+      tti_write(TABLE_TX, 0, 49, 8'h12);
+      frames(70);
+      check_tx_tables(0);
+      check_tx_tables(2);
+      // a layer not valid reads no word, so its errors count nothing
+      arm(1'b0, 1'b1);
+      tti_write(TABLE_TX, 0, 0, 8'h01);
+      tti_validate(TABLE_TX, 0, 1'b0);
+      frames(70);
+    endtask
+
+    // window accesses at any time against the fetches and received bytes
+    task test_window();
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        new_far_trace(layer);
+        if (layer != 1) load_tx(layer);
+        load_exp(layer, layer % 3 == 0, 1'b0);
+        set_mode(layer, 3);
+      end
+      frames(3 * 64);
+      fork
+        frames(64 * 3);
+        begin
+          // reads only, so the model holds still; accepted bytes may be of either copy
+          repeat (1500) begin
+            int layer = $urandom_range(LAYERS - 1);
+            int table_sel = $urandom_range(2);
+            repeat ($urandom_range(20)) @(posedge clk);
+            tti_read_check(table_sel[1:0], layer, $urandom_range(table_sel == 1 ? 31 : 63), 1'b1);
+          end
+        end
+      join
+      frames(4);
+    endtask
+
+    // transmit MFAS jumps forward and backward, and a write in the cycle of the fetch of its byte
+    task test_mfas_jump();
+      byte unsigned old_byte;
+      for (int layer = 0; layer < LAYERS; layer++) new_far_trace(layer);
+      for (int layer = 0; layer < LAYERS; layer++) if (layer != 1) load_tx(layer);
+      tx_mfas = 7;
+      frames(3);
+      tx_mfas = 32;
+      frames(3);
+      tx_mfas = 200;
+      frames(3);
+      tx_mfas = 13;
+      frames(3);
+      tx_mfas = 255;
+      frames(3);
+      // a write issued with the fetch request of the same byte lands after the fetch
+      old_byte = tx_tab[0][tx_mfas%64];
+      fork
+        fetch_frame(tx_mfas);
+        begin
+          byte unsigned rdata;
+          bit rvalid;
+          bit runcorr;
+          win_cmd(CMD_WRITE, TABLE_TX, 0, tx_mfas % 64, ~old_byte, rdata, rvalid, runcorr);
+        end
+      join
+      tx_tab[0][tx_mfas%64] = ~old_byte;
+      repeat (period) @(posedge clk);
+      tx_mfas = (tx_mfas + 64) % 256;
+      frames(2);
+      tx_mfas = (tx_mfas + 255) % 256;
+      frames(2);
+    endtask
+  endclass
+
+  tti_sequences sequences = new();
+
 
   // ---------------------------------------------------------------------------------------------
 
@@ -933,13 +942,13 @@ module tb_tti;
     repeat (5) @(posedge clk);
 
     case (test_name)
-      "basic": test_basic();
-      "accept": test_accept();
-      "tim": test_tim();
-      "validity": test_validity();
-      "inject": test_inject();
-      "window": test_window();
-      "mfas_jump": test_mfas_jump();
+      "basic": sequences.test_basic();
+      "accept": sequences.test_accept();
+      "tim": sequences.test_tim();
+      "validity": sequences.test_validity();
+      "inject": sequences.test_inject();
+      "window": sequences.test_window();
+      "mfas_jump": sequences.test_mfas_jump();
       default: fail($sformatf("no test %s", test_name));
     endcase
     repeat (period) @(posedge clk);
