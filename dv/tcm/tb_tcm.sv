@@ -809,7 +809,7 @@ module tb_tcm;
     s_bdi_left[k]--;
   endtask
 
-  // one frame on both stages, the receive one from the level content and the faults
+  // frame state
   int frame_no = 0;
   bit loop_mode = 0;
   bit sparse = 0;
@@ -818,123 +818,6 @@ module tb_tcm;
   // hooks of the scenario, called before each word is driven
   int hook_frame[$], hook_word[$];
   string hook_what[$];
-
-  task automatic drive_frame();
-    logic [319:0] rx_fr[WORDS];
-    logic [7:0] mfas = frame_no[7:0];
-    logic [7:0] bipv = $urandom;
-
-    // only the words a measurement counts, and the words next to them, because no stream of the
-    // transmit grid ever brings word 102 less than 102 cycles after word 0
-    if (sparse) begin
-      int sparse_words[5] = '{0, 1, 101, 102, 204};
-      foreach (sparse_words[i]) begin
-        int w = sparse_words[i];
-        run_hooks(w);
-        tx_in_valid = 1'b1;
-        tx_in_data  = {w[8:0], 311'd0};
-        tx_in_sb    = make_sb(w, mfas, 0, 0, 0, 0);
-        @(negedge clk);
-        tx_in_valid = 1'b0;
-        dm_start    = 1'b0;
-      end
-      frame_no++;
-      return;
-    end
-
-    // receive frame
-    for (int w = 0; w < WORDS; w++) rx_fr[w] = random_word();
-    rx_fr[0][319-:48] = 48'hF6F6F6_282828;
-    rx_fr[0] = set_byte(rx_fr[0], 6, mfas);
-    rx_fr[102] = set_byte(rx_fr[102], 2, s_dm);
-    for (int k = 1; k <= 6; k++) begin
-      logic [7:0] err = ($urandom_range(2) == 0) ? 8'($urandom) : 8'h00;
-      next_level_content(k);
-      rx_fr[field_word(k)][319-8*field_byte(k)-:24] = {8'($urandom), bipv ^ err, s_bei[k], s_bdi[k],
-                                                       s_stat[k]};
-    end
-
-    for (int w = 0; w < WORDS; w++) begin
-      logic [319:0] tx_w = random_word();
-      bit in_frame = 1, in_mframe = 1, aligned = 1, brk = 0, tx_brk = 0;
-      int jump_to = -1;
-
-      run_hooks(w);
-      while ($urandom_range(99) >= valid_pct) @(negedge clk);
-
-      // faults of this word
-      for (int i = 0; i < f_frame.size(); i++) begin
-        if (f_frame[i] != frame_no || f_word[i] != w) continue;
-        case (f_kind[i])
-          0: in_frame = 0;
-          1: in_mframe = 0;
-          2: aligned = 0;
-          3: brk = 1;
-          4: rx_fr[0][319-:8] = 8'h00;
-          default: jump_to = w + 100;
-        endcase
-      end
-      for (int i = 0; i < b_frame.size(); i++)
-      if (b_frame[i] == frame_no && w >= b_first[i] && w <= b_last[i]) tx_brk = 1;
-
-      // transmit word, with the trail trace bytes of the next frame near the end of this one
-      if (w == 0) tx_w[319-:48] = 48'hF6F6F6_282828;
-      if (w == 0) tx_w = set_byte(tx_w, 6, mfas);
-      if (w == 0) tx_bip = $urandom;
-      tx_in_valid = 1'b1;
-      tx_in_data = tx_w;
-      tx_in_sb = make_sb(w, mfas, 0, 0, 0, tx_brk);
-      if (w == 380 && tti_mode != 2) begin
-        tx_tti_valid = 1'b1;
-        tx_tti_mfas  = (tti_mode == 1) ? mfas + 8'd2 : mfas + 8'd1;
-        tx_tti_bytes = {$urandom, 24'($urandom)};
-      end
-
-      // receive word
-      if (!loop_mode) begin
-        if (w == 0) begin
-          rx_bip = bipv;
-          rx_bip_ok = (frame_no % 17 != 5);
-        end
-        rx_in_valid = 1'b1;
-        rx_in_data  = rx_fr[w];
-        rx_in_sb    = make_sb(w, mfas, in_frame, in_mframe, aligned, brk);
-      end
-      @(negedge clk);
-      tx_in_valid  = 1'b0;
-      tx_tti_valid = 1'b0;
-      rx_in_valid  = 1'b0;
-      dm_start     = 1'b0;
-      inj_tcm_bip  = '0;
-
-      // a realignment: the flywheel restarts 100 words on, with the break flag on its first word
-      if (jump_to >= 0) begin
-        for (int j = jump_to; j < WORDS; j++) begin
-          rx_in_valid = 1'b1;
-          rx_in_data  = rx_fr[j];
-          rx_in_sb    = make_sb(j, mfas, 1, 1, 1, j == jump_to);
-          tx_in_valid = 1'b0;
-          @(negedge clk);
-          rx_in_valid = 1'b0;
-        end
-        w = jump_to;
-        // the transmit side keeps its own grid, so the rest of its frame follows as usual
-        for (int j = w; j < WORDS; j++) begin
-          tx_in_valid = 1'b1;
-          tx_in_data  = random_word();
-          tx_in_sb    = make_sb(j, mfas, 0, 0, 0, 0);
-          @(negedge clk);
-          tx_in_valid = 1'b0;
-        end
-        break;
-      end
-    end
-    frame_no++;
-  endtask
-
-  task automatic run_frames(input int n);
-    repeat (n) drive_frame();
-  endtask
 
   // loopback line: receive input is the transmit output delayed by line_delay cycles, marked in
   // frame and aligned, with faults on words 102 of the listed transmit frames
@@ -1048,188 +931,312 @@ module tb_tcm;
   // Scenarios
   // ---------------------------------------------------------------------------------------------
 
-  // levels checked against received frames: every acceptance, the unqualified frames, the mode
-  // changes in mid-frame, TIM and the line defects
-  task automatic scenario_levels();
-    cfg_tx_mode = 6'b101011;  // TCM1, 2, 4, 6 sourced
-    set_rx(1, RX_SINK, 1, 1, 0);
-    set_rx(2, RX_MONITOR, 1, 1, 1);
-    set_rx(3, RX_TRANSPARENT, 1, 1, 1);
-    set_rx(4, RX_SINK, 0, 1, 1);
-    set_rx(5, RX_MONITOR, 0, 0, 0);
-    set_rx(6, RX_SINK, 1, 0, 0);
-    cfg_dm_mode = {
-      DM_PASS[1:0], DM_PASS[1:0], DM_PASS[1:0], DM_LOOPBACK[1:0], DM_PASS[1:0], DM_LOOPBACK[1:0]
-    };
+  // Everything that waits on the clock is a method of this class, because the coverage build
+  // copies a module task into every call, and the scenarios run frames from dozens of places.
+  class tcm_sequences;
+    // one frame on both stages, the receive one from the level content and the faults
+    task drive_frame();
+      logic [319:0] rx_fr[WORDS];
+      logic [7:0] mfas = frame_no[7:0];
+      logic [7:0] bipv = $urandom;
 
-    // unqualified frames, each kind once
-    add_fault(20, 102, 1);
-    add_fault(23, 0, 3);
-    add_fault(26, 204, 2);
-    add_fault(29, 0, 4);
-    add_fault(32, 150, 5);
-    add_fault(35, 0, 0);
-    add_fault(38, 0, 2);
-    add_fault(42, 50, 5);  // word 102 missing, 204 present
-    add_fault(46, 250, 5);  // a realignment after word 204, the frame still qualifies
-
-    // transmit breaks
-    b_frame.push_back(10);
-    b_first.push_back(50);
-    b_last.push_back(50);
-    b_frame.push_back(40);
-    b_first.push_back(300);
-    b_last.push_back(407);
-    b_frame.push_back(41);
-    b_first.push_back(0);
-    b_last.push_back(120);
-    b_frame.push_back(80);  // on the TCM1-3 word itself
-    b_first.push_back(204);
-    b_last.push_back(204);
-
-    hook(12, 150, "inj4");
-    hook(12, 300, "inj1");
-    hook(12, 310, "inj3");
-    hook(15, 300, "tti_wrong");
-    hook(16, 300, "tti_none");
-    hook(17, 300, "tti_ok");
-    hook(44, 60, "modes_b");
-    hook(50, 250, "modes_c");
-    hook(52, 300, "tim4_on");
-    hook(58, 300, "tim4_off");
-    hook(54, 300, "tim1_on");
-    hook(56, 300, "tim1_off");
-    hook(60, 300, "lof_on");
-    hook(61, 300, "lof_off");
-    hook(63, 300, "lom_on");
-    hook(64, 300, "lom_off");
-    hook(66, 300, "la_off");
-    hook(67, 300, "la_on");
-    hook(70, 300, "dm_bits_new");
-    hook(73, 300, "dm_bits_old");
-    run_frames(90);
-  endtask
-
-  // measurements through the loopback line, with the results, refusals and failures
-  // The receive input takes a transmit output word at the next edge when the line has no delay, so
-  // a word 102 reaches the receive input TX_DELAY + delay cycles after it entered the transmit stage. A result counts the frames
-  // f >= 1 after frame 0 whose word 102 leaves the transmit stage no later than the received word
-  // 102 of frame 0 leaves the receive stage, 408 cycles apart with every cycle valid.
-  task automatic measure(input int delay, input int level_mask, input int frames,
-                         input bit expect_done = 0);
-    int round_trip = TX_DELAY + delay;
-    int expected = (round_trip + RX_DELAY - TX_DELAY) / WORDS;
-    line_delay = delay;
-    line_q.delete();
-    run_frames(3);
-    for (int k = 1; k <= 6; k++)
-      if (level_mask[k-1]) hook(frame_no, 200 + k, $sformatf("start%0d", k));
-    run_frames(frames);
-    if (expect_done) begin
-      for (int k = 1; k <= 6; k++) begin
-        if (!level_mask[k-1]) continue;
-        check(st_dm_done[k-1] && dm_result[16*(k-1)+:16] == expected, $sformatf(
-              "TCM%0d measurement over %0d cycles of line: done %b, %0d frames, expected %0d",
-              k,
-              delay,
-              st_dm_done[k-1],
-              dm_result[16*(k-1)+:16],
-              expected
-              ));
+      // only the words a measurement counts, and the words next to them, because no stream of the
+      // transmit grid ever brings word 102 less than 102 cycles after word 0
+      if (sparse) begin
+        int sparse_words[5] = '{0, 1, 101, 102, 204};
+        foreach (sparse_words[i]) begin
+          int w = sparse_words[i];
+          run_hooks(w);
+          tx_in_valid = 1'b1;
+          tx_in_data  = {w[8:0], 311'd0};
+          tx_in_sb    = make_sb(w, mfas, 0, 0, 0, 0);
+          @(negedge clk);
+          tx_in_valid = 1'b0;
+          dm_start    = 1'b0;
+        end
+        frame_no++;
+        return;
       end
-    end
-  endtask
 
-  task automatic scenario_dm();
-    valid_pct   = 100;
-    cfg_rx_mode = '0;
-    cfg_tx_mode = '0;
-    cfg_dm_mode = {6{DM_ORIGINATE[1:0]}};
-    loop_mode   = 1;
-    f_frame.delete();
-    b_frame.delete();
-    run_frames(2);
+      // receive frame
+      for (int w = 0; w < WORDS; w++) rx_fr[w] = random_word();
+      rx_fr[0][319-:48] = 48'hF6F6F6_282828;
+      rx_fr[0] = set_byte(rx_fr[0], 6, mfas);
+      rx_fr[102] = set_byte(rx_fr[102], 2, s_dm);
+      for (int k = 1; k <= 6; k++) begin
+        logic [7:0] err = ($urandom_range(2) == 0) ? 8'($urandom) : 8'h00;
+        next_level_content(k);
+        rx_fr[field_word(k)][319-8*field_byte(k)-:24] = {8'($urandom), bipv ^ err, s_bei[k],
+                                                         s_bdi[k], s_stat[k]};
+      end
 
-    // results through 0, 1 and 100 frames and odd cycles of line delay
-    measure(0, 6'b111111, 8, 1);
-    measure(5, 6'b000001, 8, 1);
-    measure(405, 6'b100000, 8, 1);
-    measure(406, 6'b100000, 8, 1);
-    measure(408 + 37, 6'b010010, 10, 1);
-    hook(frame_no + 3 + 20, 220, "start3");  // refused, level 3 still running
-    hook(frame_no + 3 + 21, 220, "start7");  // no such level
-    measure(408 * 100 + 11, 6'b000100, 112, 1);
+      for (int w = 0; w < WORDS; w++) begin
+        logic [319:0] tx_w = random_word();
+        bit in_frame = 1, in_mframe = 1, aligned = 1, brk = 0, tx_brk = 0;
+        int jump_to = -1;
 
-    // refused while not originating, then failures
-    cfg_dm_mode[2*(4-1)+:2] = DM_PASS;
-    run_frames(2);
-    measure(60, 6'b001000, 4);
-    cfg_dm_mode[2*(4-1)+:2] = DM_ORIGINATE;
-    run_frames(2);
-    line_fault_frame = (frame_no + 3 + 2) % 256;
-    measure(60, 6'b000001, 8);
-    line_fault_frame = -1;
-    hook(frame_no + 3 + 1, 300, "lof_on");
-    hook(frame_no + 3 + 1, 310, "lof_off");
-    measure(60, 6'b000010, 4);
-    hook(frame_no + 3 + 1, 300, "lom_on");
-    hook(frame_no + 3 + 1, 310, "lom_off");
-    measure(60, 6'b001000, 4);
-    hook(frame_no + 3 + 1, 300, "la_off");
-    hook(frame_no + 3 + 1, 310, "la_on");
-    measure(60, 6'b010000, 4);
-    hook(frame_no + 3 + 1, 300, "dm6_pass");
-    measure(60, 6'b100000, 4);
+        run_hooks(w);
+        while ($urandom_range(99) >= valid_pct) @(negedge clk);
 
-    // loopback of a far end's bits, with the transmit word 102 one and two cycles after the
-    // confirming receive word 0 at the stage inputs
-    cfg_dm_mode[1:0] = DM_LOOPBACK;
-    line_dm_level = 1;
-    line_delay = 102 - TX_DELAY - 2;
-    line_q.delete();
-    run_frames(6);
-    line_delay = 102 - TX_DELAY - 1;
-    line_q.delete();
-    run_frames(6);
-    line_dm_level = 0;
+        // faults of this word
+        for (int i = 0; i < f_frame.size(); i++) begin
+          if (f_frame[i] != frame_no || f_word[i] != w) continue;
+          case (f_kind[i])
+            0: in_frame = 0;
+            1: in_mframe = 0;
+            2: aligned = 0;
+            3: brk = 1;
+            4: rx_fr[0][319-:8] = 8'h00;
+            default: jump_to = w + 100;
+          endcase
+        end
+        for (int i = 0; i < b_frame.size(); i++)
+        if (b_frame[i] == frame_no && w >= b_first[i] && w <= b_last[i]) tx_brk = 1;
 
-    // A far end that already sends the new value gives no candidate. One frame with the old value
-    // then makes the next frame with the new one the candidate.
-    cfg_dm_mode[1:0] = DM_ORIGINATE;
-    line_delay = 60;
-    line_q.delete();
-    line_dm_level = 2;
-    line_dm_hold  = 1;
-    line_dm_value = !d_value[2];
-    run_frames(3);
-    hook(frame_no, 202, "start2");
-    run_frames(8);
-    check(st_dm_running[1] && d_running[2] && d_run[2] == 0,
-          "TCM2 measurement took the held value");
-    line_dm_value = !d_value[2];
-    run_frames(1);
-    line_dm_level = 0;
-    run_frames(6);
-    check(st_dm_done[1] && d_done[2], "TCM2 measurement not done after the old value");
-  endtask
+        // transmit word, with the trail trace bytes of the next frame near the end of this one
+        if (w == 0) tx_w[319-:48] = 48'hF6F6F6_282828;
+        if (w == 0) tx_w = set_byte(tx_w, 6, mfas);
+        if (w == 0) tx_bip = $urandom;
+        tx_in_valid = 1'b1;
+        tx_in_data = tx_w;
+        tx_in_sb = make_sb(w, mfas, 0, 0, 0, tx_brk);
+        if (w == 380 && tti_mode != 2) begin
+          tx_tti_valid = 1'b1;
+          tx_tti_mfas  = (tti_mode == 1) ? mfas + 8'd2 : mfas + 8'd1;
+          tx_tti_bytes = {$urandom, 24'($urandom)};
+        end
 
-  // time limit: only the words a measurement counts, nothing received
-  task automatic scenario_limit();
-    loop_mode = 0;
-    sparse = 1;
-    cfg_dm_mode[2*(6-1)+:2] = DM_ORIGINATE;
-    run_frames(2);
-    hook(frame_no, 102, "start6");
+        // receive word
+        if (!loop_mode) begin
+          if (w == 0) begin
+            rx_bip = bipv;
+            rx_bip_ok = (frame_no % 17 != 5);
+          end
+          rx_in_valid = 1'b1;
+          rx_in_data  = rx_fr[w];
+          rx_in_sb    = make_sb(w, mfas, in_frame, in_mframe, aligned, brk);
+        end
+        @(negedge clk);
+        tx_in_valid  = 1'b0;
+        tx_tti_valid = 1'b0;
+        rx_in_valid  = 1'b0;
+        dm_start     = 1'b0;
+        inj_tcm_bip  = '0;
 
-    // the frame after the start is frame 0, and each later one adds one up to the limit
-    run_frames(int'(DM_LIMIT) + 2);
-    check(st_dm_running[5] && d_running[6], "TCM6 measurement ended below the limit");
-    run_frames(1);
-    @(negedge clk);
-    check(st_dm_failed[5] && d_failed[6], "TCM6 measurement not failed at the limit");
-    run_frames(2);
-    sparse = 0;
-  endtask
+        // a realignment: the flywheel restarts 100 words on, with the break flag on its first word
+        if (jump_to >= 0) begin
+          for (int j = jump_to; j < WORDS; j++) begin
+            rx_in_valid = 1'b1;
+            rx_in_data  = rx_fr[j];
+            rx_in_sb    = make_sb(j, mfas, 1, 1, 1, j == jump_to);
+            tx_in_valid = 1'b0;
+            @(negedge clk);
+            rx_in_valid = 1'b0;
+          end
+          w = jump_to;
+          // the transmit side keeps its own grid, so the rest of its frame follows as usual
+          for (int j = w; j < WORDS; j++) begin
+            tx_in_valid = 1'b1;
+            tx_in_data  = random_word();
+            tx_in_sb    = make_sb(j, mfas, 0, 0, 0, 0);
+            @(negedge clk);
+            tx_in_valid = 1'b0;
+          end
+          break;
+        end
+      end
+      frame_no++;
+    endtask
+
+    task run_frames(input int n);
+      repeat (n) drive_frame();
+    endtask
+
+    // levels checked against received frames: every acceptance, the unqualified frames, the mode
+    // changes in mid-frame, TIM and the line defects
+    task scenario_levels();
+      cfg_tx_mode = 6'b101011;  // TCM1, 2, 4, 6 sourced
+      set_rx(1, RX_SINK, 1, 1, 0);
+      set_rx(2, RX_MONITOR, 1, 1, 1);
+      set_rx(3, RX_TRANSPARENT, 1, 1, 1);
+      set_rx(4, RX_SINK, 0, 1, 1);
+      set_rx(5, RX_MONITOR, 0, 0, 0);
+      set_rx(6, RX_SINK, 1, 0, 0);
+      cfg_dm_mode = {
+        DM_PASS[1:0], DM_PASS[1:0], DM_PASS[1:0], DM_LOOPBACK[1:0], DM_PASS[1:0], DM_LOOPBACK[1:0]
+      };
+
+      // unqualified frames, each kind once
+      add_fault(20, 102, 1);
+      add_fault(23, 0, 3);
+      add_fault(26, 204, 2);
+      add_fault(29, 0, 4);
+      add_fault(32, 150, 5);
+      add_fault(35, 0, 0);
+      add_fault(38, 0, 2);
+      add_fault(42, 50, 5);  // word 102 missing, 204 present
+      add_fault(46, 250, 5);  // a realignment after word 204, the frame still qualifies
+
+      // transmit breaks
+      b_frame.push_back(10);
+      b_first.push_back(50);
+      b_last.push_back(50);
+      b_frame.push_back(40);
+      b_first.push_back(300);
+      b_last.push_back(407);
+      b_frame.push_back(41);
+      b_first.push_back(0);
+      b_last.push_back(120);
+      b_frame.push_back(80);  // on the TCM1-3 word itself
+      b_first.push_back(204);
+      b_last.push_back(204);
+
+      hook(12, 150, "inj4");
+      hook(12, 300, "inj1");
+      hook(12, 310, "inj3");
+      hook(15, 300, "tti_wrong");
+      hook(16, 300, "tti_none");
+      hook(17, 300, "tti_ok");
+      hook(44, 60, "modes_b");
+      hook(50, 250, "modes_c");
+      hook(52, 300, "tim4_on");
+      hook(58, 300, "tim4_off");
+      hook(54, 300, "tim1_on");
+      hook(56, 300, "tim1_off");
+      hook(60, 300, "lof_on");
+      hook(61, 300, "lof_off");
+      hook(63, 300, "lom_on");
+      hook(64, 300, "lom_off");
+      hook(66, 300, "la_off");
+      hook(67, 300, "la_on");
+      hook(70, 300, "dm_bits_new");
+      hook(73, 300, "dm_bits_old");
+      run_frames(90);
+    endtask
+
+    // measurements through the loopback line, with the results, refusals and failures
+    // The receive input takes a transmit output word at the next edge when the line has no delay, so
+    // a word 102 reaches the receive input TX_DELAY + delay cycles after it entered the transmit stage. A result counts the frames
+    // f >= 1 after frame 0 whose word 102 leaves the transmit stage no later than the received word
+    // 102 of frame 0 leaves the receive stage, 408 cycles apart with every cycle valid.
+    task measure(input int delay, input int level_mask, input int frames,
+                 input bit expect_done = 0);
+      int round_trip = TX_DELAY + delay;
+      int expected = (round_trip + RX_DELAY - TX_DELAY) / WORDS;
+      line_delay = delay;
+      line_q.delete();
+      run_frames(3);
+      for (int k = 1; k <= 6; k++)
+        if (level_mask[k-1]) hook(frame_no, 200 + k, $sformatf("start%0d", k));
+      run_frames(frames);
+      if (expect_done) begin
+        for (int k = 1; k <= 6; k++) begin
+          if (!level_mask[k-1]) continue;
+          check(st_dm_done[k-1] && dm_result[16*(k-1)+:16] == expected, $sformatf(
+                "TCM%0d measurement over %0d cycles of line: done %b, %0d frames, expected %0d",
+                k,
+                delay,
+                st_dm_done[k-1],
+                dm_result[16*(k-1)+:16],
+                expected
+                ));
+        end
+      end
+    endtask
+
+    task scenario_dm();
+      valid_pct   = 100;
+      cfg_rx_mode = '0;
+      cfg_tx_mode = '0;
+      cfg_dm_mode = {6{DM_ORIGINATE[1:0]}};
+      loop_mode   = 1;
+      f_frame.delete();
+      b_frame.delete();
+      run_frames(2);
+
+      // results through 0, 1 and 100 frames and odd cycles of line delay
+      measure(0, 6'b111111, 8, 1);
+      measure(5, 6'b000001, 8, 1);
+      measure(405, 6'b100000, 8, 1);
+      measure(406, 6'b100000, 8, 1);
+      measure(408 + 37, 6'b010010, 10, 1);
+      hook(frame_no + 3 + 20, 220, "start3");  // refused, level 3 still running
+      hook(frame_no + 3 + 21, 220, "start7");  // no such level
+      measure(408 * 100 + 11, 6'b000100, 112, 1);
+
+      // refused while not originating, then failures
+      cfg_dm_mode[2*(4-1)+:2] = DM_PASS;
+      run_frames(2);
+      measure(60, 6'b001000, 4);
+      cfg_dm_mode[2*(4-1)+:2] = DM_ORIGINATE;
+      run_frames(2);
+      line_fault_frame = (frame_no + 3 + 2) % 256;
+      measure(60, 6'b000001, 8);
+      line_fault_frame = -1;
+      hook(frame_no + 3 + 1, 300, "lof_on");
+      hook(frame_no + 3 + 1, 310, "lof_off");
+      measure(60, 6'b000010, 4);
+      hook(frame_no + 3 + 1, 300, "lom_on");
+      hook(frame_no + 3 + 1, 310, "lom_off");
+      measure(60, 6'b001000, 4);
+      hook(frame_no + 3 + 1, 300, "la_off");
+      hook(frame_no + 3 + 1, 310, "la_on");
+      measure(60, 6'b010000, 4);
+      hook(frame_no + 3 + 1, 300, "dm6_pass");
+      measure(60, 6'b100000, 4);
+
+      // loopback of a far end's bits, with the transmit word 102 one and two cycles after the
+      // confirming receive word 0 at the stage inputs
+      cfg_dm_mode[1:0] = DM_LOOPBACK;
+      line_dm_level = 1;
+      line_delay = 102 - TX_DELAY - 2;
+      line_q.delete();
+      run_frames(6);
+      line_delay = 102 - TX_DELAY - 1;
+      line_q.delete();
+      run_frames(6);
+      line_dm_level = 0;
+
+      // A far end that already sends the new value gives no candidate. One frame with the old value
+      // then makes the next frame with the new one the candidate.
+      cfg_dm_mode[1:0] = DM_ORIGINATE;
+      line_delay = 60;
+      line_q.delete();
+      line_dm_level = 2;
+      line_dm_hold  = 1;
+      line_dm_value = !d_value[2];
+      run_frames(3);
+      hook(frame_no, 202, "start2");
+      run_frames(8);
+      check(st_dm_running[1] && d_running[2] && d_run[2] == 0,
+            "TCM2 measurement took the held value");
+      line_dm_value = !d_value[2];
+      run_frames(1);
+      line_dm_level = 0;
+      run_frames(6);
+      check(st_dm_done[1] && d_done[2], "TCM2 measurement not done after the old value");
+    endtask
+
+    // time limit: only the words a measurement counts, nothing received
+    task scenario_limit();
+      loop_mode = 0;
+      sparse = 1;
+      cfg_dm_mode[2*(6-1)+:2] = DM_ORIGINATE;
+      run_frames(2);
+      hook(frame_no, 102, "start6");
+
+      // the frame after the start is frame 0, and each later one adds one up to the limit
+      run_frames(int'(DM_LIMIT) + 2);
+      check(st_dm_running[5] && d_running[6], "TCM6 measurement ended below the limit");
+      run_frames(1);
+      @(negedge clk);
+      check(st_dm_failed[5] && d_failed[6], "TCM6 measurement not failed at the limit");
+      run_frames(2);
+      sparse = 0;
+    endtask
+  endclass
+
+  tcm_sequences sequences = new();
 
   initial begin
     int unsigned seed;
@@ -1267,9 +1274,9 @@ module tb_tcm;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    if (part == "all" || part == "levels") scenario_levels();
-    if (part == "all" || part == "dm") scenario_dm();
-    if (part == "all" || part == "limit") scenario_limit();
+    if (part == "all" || part == "levels") sequences.scenario_levels();
+    if (part == "all" || part == "dm") sequences.scenario_dm();
+    if (part == "all" || part == "limit") sequences.scenario_limit();
     repeat (20) @(negedge clk);
 
     // every output word checked
