@@ -105,91 +105,91 @@ module tb_mgt;
   );
 
   // APB
-  reg          psel = 1'b0;
-  reg          penable = 1'b0;
-  reg          pwrite = 1'b0;
-  reg  [ 11:0] paddr = '0;
-  reg  [ 31:0] pwdata = '0;
-  reg  [  3:0] pstrb = 4'hF;
-  reg  [  2:0] pprot = 3'b000;
-  wire [ 31:0] prdata;
-  wire         pready;
-  wire         pslverr;
-  wire         irq;
+  reg                 psel = 1'b0;
+  reg                 penable = 1'b0;
+  reg                 pwrite = 1'b0;
+  reg  [        11:0] paddr = '0;
+  reg  [        31:0] pwdata = '0;
+  reg  [         3:0] pstrb = 4'hF;
+  reg  [         2:0] pprot = 3'b000;
+  wire [        31:0] prdata;
+  wire                pready;
+  wire                pslverr;
+  wire                irq;
 
   // datapath side
-  wire         cfg_secure;
-  wire         cfg_ais_on_fail;
-  wire         cfg_fec_corr_en;
-  wire         cfg_prbs_gen_en;
-  wire         cfg_prbs_chk_en;
-  wire         cfg_lpbk_ne;
-  wire         cfg_lpbk_fe;
-  wire         cfg_tx_slot;
-  wire [ 31:0] cfg_tx_aid;
-  wire [ 31:0] cfg_rx_aid;
-  wire [ 15:0] cfg_lof_set;
-  wire [ 15:0] cfg_lof_clr;
-  wire [ 15:0] cfg_lom_set;
-  wire [ 15:0] cfg_lom_clr;
-  wire [  3:0] cfg_mismatch_limit;
-  wire         key_ld_tx;
-  wire         key_ld_rx;
-  wire         key_ld_slot;
-  wire [255:0] key_ld_key;
-  wire [ 63:0] key_ld_ctr;
-  wire         zeroize;
+  wire                cfg_secure;
+  wire                cfg_ais_on_fail;
+  wire                cfg_fec_corr_en;
+  wire                cfg_prbs_gen_en;
+  wire                cfg_prbs_chk_en;
+  wire                cfg_lpbk_ne;
+  wire                cfg_lpbk_fe;
+  wire                cfg_tx_slot;
+  wire [        31:0] cfg_tx_aid;
+  wire [        31:0] cfg_rx_aid;
+  wire [        15:0] cfg_lof_set;
+  wire [        15:0] cfg_lof_clr;
+  wire [        15:0] cfg_lom_set;
+  wire [        15:0] cfg_lom_clr;
+  wire [         3:0] cfg_mismatch_limit;
+  wire                key_ld_tx;
+  wire                key_ld_rx;
+  wire                key_ld_slot;
+  wire [       255:0] key_ld_key;
+  wire [        63:0] key_ld_ctr;
+  wire                zeroize;
   wire [INJ_BITS-1:0] inj;
-  wire         dp_hold;
+  wire                dp_hold;
 
-  reg  [ 19:0] st_lane_lock = '0;
-  reg  [ 19:0] st_bits = 20'h1;
-  reg  [  1:0] st_in_use = 2'b00;
-  reg  [ 63:0] val                [           4];
-  reg  [  7:0] inc                [ALL_COUNTERS];
-  reg  [ 17:0] ev_alarm = '0;
-  reg  [  1:0] ev_tti_ecc = '0;
+  reg  [        19:0] st_lane_lock = '0;
+  reg  [        19:0] st_bits = 20'h1;
+  reg  [         1:0] st_in_use = 2'b00;
+  reg  [        63:0] val                [           4];
+  reg  [         7:0] inc                [ALL_COUNTERS];
+  reg  [        17:0] ev_alarm = '0;
+  reg  [         1:0] ev_tti_ecc = '0;
 
   // tandem connection side: configuration out, window, status and events in
-  wire [5:0] cfg_tcm_tx_mode;
-  wire [11:0] cfg_tcm_rx_mode;
-  wire [11:0] cfg_tcm_dm_mode;
-  wire [5:0] cfg_tcm_ais_en;
-  wire [5:0] cfg_tcm_bdi_en;
-  wire [5:0] cfg_tcm_tim_act;
-  wire cfg_sm_tim_act;
-  wire cfg_pm_tim_act;
-  wire [15:0] cfg_tim_mode;
-  wire dm_start;
-  wire [2:0] dm_level;
-  wire win_wr;
-  wire win_rd;
-  wire win_validate;
-  wire win_invalidate;
-  wire [1:0] win_table;
-  wire [2:0] win_layer;
-  wire [5:0] win_byte;
-  wire [7:0] win_wdata;
-  reg win_done = 1'b0;
-  reg [7:0] win_rdata = '0;
-  reg win_rvalid = 1'b0;
-  reg win_runcorr = 1'b0;
+  wire [         5:0] cfg_tcm_tx_mode;
+  wire [        11:0] cfg_tcm_rx_mode;
+  wire [        11:0] cfg_tcm_dm_mode;
+  wire [         5:0] cfg_tcm_ais_en;
+  wire [         5:0] cfg_tcm_bdi_en;
+  wire [         5:0] cfg_tcm_tim_act;
+  wire                cfg_sm_tim_act;
+  wire                cfg_pm_tim_act;
+  wire [        15:0] cfg_tim_mode;
+  wire                dm_start;
+  wire [         2:0] dm_level;
+  wire                win_wr;
+  wire                win_rd;
+  wire                win_validate;
+  wire                win_invalidate;
+  wire [         1:0] win_table;
+  wire [         2:0] win_layer;
+  wire [         5:0] win_byte;
+  wire [         7:0] win_wdata;
+  reg                 win_done = 1'b0;
+  reg  [         7:0] win_rdata = '0;
+  reg                 win_rvalid = 1'b0;
+  reg                 win_runcorr = 1'b0;
   // TCM_STATUSk fields as the register shows them, TIM apart because it comes from the tables
-  reg [11:0] tcm_st[LEVELS];
-  reg [15:0] dm_result[LEVELS];
-  reg [7:0] tti_tim = '0;
-  reg [6:0] tti_tx_valid = '0;
-  reg [7:0] tti_exp_valid = '0;
-  reg [7:0] tti_rx_valid = '0;
-  reg [5:0] ev_dm_done = '0;
-  reg [5:0] ev_dm_failed = '0;
-  wire [5:0] st_tcm_field[12];
-  wire [95:0] dm_result_flat;
-  wire [23:0] tcm_bip_flat;
-  wire [23:0] tcm_bei_flat;
+  reg  [        11:0] tcm_st             [      LEVELS];
+  reg  [        15:0] dm_result          [      LEVELS];
+  reg  [         7:0] tti_tim = '0;
+  reg  [         6:0] tti_tx_valid = '0;
+  reg  [         7:0] tti_exp_valid = '0;
+  reg  [         7:0] tti_rx_valid = '0;
+  reg  [         5:0] ev_dm_done = '0;
+  reg  [         5:0] ev_dm_failed = '0;
+  wire [         5:0] st_tcm_field       [          12];
+  wire [        95:0] dm_result_flat;
+  wire [        23:0] tcm_bip_flat;
+  wire [        23:0] tcm_bei_flat;
 
   // alarm event k also drives the counter of the same event
-  wire [  7:0] inc_eff            [ALL_COUNTERS];
+  wire [         7:0] inc_eff            [ALL_COUNTERS];
   genvar gi;
   generate
     for (gi = 0; gi < ALL_COUNTERS; gi++) begin : g_inc
@@ -423,7 +423,7 @@ module tb_mgt;
     m_tti_rdata = 0;
     foreach (m_tcm_alarm[k]) m_tcm_alarm[k] = 0;
     m_tcm_irq_en = 0;
-    m_tti_alarm = 0;
+    m_tti_alarm  = 0;
     m_tti_irq_en = 0;
   endtask
 
@@ -493,52 +493,10 @@ module tb_mgt;
       check(seen == d_tcm_ctrl[k], $sformatf(
             "%s: datapath TCM%0d fields %04x, expected %04x", when, k + 1, seen, d_tcm_ctrl[k]));
     end
-    check({cfg_tim_mode[1:0], 1'b0, cfg_sm_tim_act} == d_sm_tti[13:10] &&
+    check(
+        {cfg_tim_mode[1:0], 1'b0, cfg_sm_tim_act} == d_sm_tti[13:10] &&
               {cfg_tim_mode[3:2], 1'b0, cfg_pm_tim_act} == d_pm_tti[13:10],
-          $sformatf("%s: datapath SM and PM trail trace fields", when));
-  endtask
-
-  // APB master
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
-    #0.1;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = wdata;
-    pstrb = strb;
-    @(posedge pclk);
-    #0.1;
-    penable = 1'b1;
-    @(posedge pclk);
-    check(pready === 1'b1, "pready low");
-    rdata = prdata;
-    err   = pslverr;
-    #0.1;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-  endtask
-
-  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input bit exp_err = 0);
-    logic [31:0] rdata;
-    bit err;
-    apb(1'b1, addr, data, 4'hF, rdata, err);
-    check(err == exp_err, $sformatf(
-          "write %03x = %08x: pslverr %0d, expected %0d", addr, data, err, exp_err));
-  endtask
-
-  task automatic rd(input logic [11:0] addr, output logic [31:0] data, output bit err);
-    apb(1'b0, addr, 32'h0, 4'hF, data, err);
-  endtask
-
-  task automatic rd_check(input logic [11:0] addr, input logic [31:0] exp, input bit exp_err = 0);
-    logic [31:0] data;
-    bit err;
-    rd(addr, data, err);
-    check(err == exp_err && data == (exp_err ? 32'h0 : exp), $sformatf(
-          "read %03x = %08x err %0d, expected %08x err %0d", addr, data, err, exp, exp_err));
+        $sformatf("%s: datapath SM and PM trail trace fields", when));
   endtask
 
   function automatic logic [9:0] defects_of(input logic [19:0] st);
@@ -548,74 +506,14 @@ module tb_mgt;
   function automatic logic [31:0] status_expected(input bit cmd_busy, input bit cfg_busy,
                                                   input bit dp_ready);
     return {
-      m_key_staged, dp_ready && st_in_use[!st_bits[10]], dp_ready, cfg_busy, cmd_busy, dp_ready ? st_bits : 20'h0
+      m_key_staged,
+      dp_ready && st_in_use[!st_bits[10]],
+      dp_ready,
+      cfg_busy,
+      cmd_busy,
+      dp_ready ? st_bits : 20'h0
     };
   endfunction
-
-  task automatic wait_idle(input string what);
-    logic [31:0] s;
-    bit err;
-    int n = 0;
-    do begin
-      rd(R_STATUS, s, err);
-      n++;
-    end while ((s[ST_CMD_BUSY] || s[ST_CFG_BUSY] || !s[ST_DP_READY]) && n < 200);
-    check(n < 200, $sformatf("%s: block never idle", what));
-  endtask
-
-  // model-following writes of the RW registers
-  task automatic wr_cfg(input logic [11:0] addr, input logic [31:0] data);
-    wr(addr, data);
-    case (addr)
-      R_CTRL: m_ctrl = data & 32'h17F;
-      R_LOF_THR: m_lof = data;
-      R_LOM_THR: m_lom = data;
-      R_MISMATCH: m_mismatch = data & 32'hF;
-      R_TX_AID: m_tx_aid = data;
-      R_RX_AID: m_rx_aid = data;
-      R_IRQ_EN: m_irq_en = data & 32'h1FFF_FFFF;
-      R_SM_TTI_CTRL: m_sm_tti = data & 32'h3400;
-      R_PM_TTI_CTRL: m_pm_tti = data & 32'h3400;
-      R_TTI_ADDR: m_tti_addr = data & 32'h373F;
-      R_TTI_WDATA: m_tti_wdata = data & 32'hFF;
-      R_TCM_IRQ_EN: m_tcm_irq_en = data & 32'hDFF;
-      R_TTI_IRQ_EN: m_tti_irq_en = data & 32'h3FF;
-      R_LOAD_CTR_LO: m_load_ctr[31:0] = data;
-      R_LOAD_CTR_HI: m_load_ctr[63:32] = data;
-      default: ;
-    endcase
-    if (addr >= R_KEY0 && addr < R_KEY0 + 32) begin
-      m_key[255-32*((addr-R_KEY0)/4)-:32] = data;
-      m_key_staged[(addr-R_KEY0)/4] = 1'b1;
-    end
-    if (addr >= R_TCM_CTRL1 && addr < R_TCM_CTRL1 + 4 * LEVELS)
-      m_tcm_ctrl[(addr-R_TCM_CTRL1)/4] = data & 32'h3737;
-  endtask
-
-  task automatic check_all_regs(input string when);
-    rd_check(R_ID, 32'h4B444F54);
-    rd_check(R_VERSION, 32'h00010001);
-    rd_check(R_CTRL, m_ctrl);
-    rd_check(R_LOF_THR, m_lof);
-    rd_check(R_LOM_THR, m_lom);
-    rd_check(R_MISMATCH, m_mismatch);
-    rd_check(R_TX_AID, m_tx_aid);
-    rd_check(R_RX_AID, m_rx_aid);
-    rd_check(R_LOAD_CTR_LO, m_load_ctr[31:0]);
-    rd_check(R_LOAD_CTR_HI, m_load_ctr[63:32]);
-    rd_check(R_IRQ_EN, m_irq_en);
-    rd_check(R_ALARM, alarm_expected());
-    for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_CTRL1 + 4 * k, m_tcm_ctrl[k]);
-    rd_check(R_SM_TTI_CTRL, m_sm_tti);
-    rd_check(R_PM_TTI_CTRL, m_pm_tti);
-    rd_check(R_TTI_ADDR, m_tti_addr);
-    rd_check(R_TTI_WDATA, m_tti_wdata);
-    rd_check(R_TTI_RDATA, m_tti_rdata);
-    for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_ALARM1 + 4 * k, m_tcm_alarm[k]);
-    rd_check(R_TTI_ALARM, m_tti_alarm);
-    rd_check(R_TCM_IRQ_EN, m_tcm_irq_en);
-    rd_check(R_TTI_IRQ_EN, m_tti_irq_en);
-  endtask
 
   // ALARM with its bit 28, the summary of the tandem connection and trail trace alarms
   function automatic logic [31:0] alarm_expected();
@@ -757,57 +655,6 @@ module tb_mgt;
   logic [31:0] bank[ALL_COUNTERS];
   logic [63:0] bank_val[4];
 
-  task automatic read_bank();
-    logic [31:0] lo, hi;
-    bit err;
-    for (int k = 0; k < COUNTERS; k++) begin
-      rd(R_CNT0 + 4 * k, bank[k], err);
-      check(!err, "counter read refused");
-    end
-    for (int k = 0; k < PRBS_LANES; k++) begin
-      rd(R_PRBS0 + 4 * k, bank[COUNTERS+k], err);
-      check(!err, "PRBS counter read refused");
-    end
-    for (int k = 0; k < TCM_COUNTERS; k++) begin
-      rd(R_TCM_CNT0 + 4 * k, bank[TCM_FIRST+k], err);
-      check(!err, "tandem connection counter read refused");
-    end
-    for (int v = 0; v < 4; v++) begin
-      rd(R_VAL0 + 8 * v, lo, err);
-      rd(R_VAL0 + 8 * v + 4, hi, err);
-      bank_val[v] = {hi, lo};
-    end
-  endtask
-
-  // a snapshot, and the record row that every counter of the bank matches
-  task automatic snapshot(input logic [31:0] cmd, input longint unsigned base[ALL_COUNTERS],
-                          output int row, input string what);
-    rec.delete();
-    rec_val.delete();
-    recording = 1;
-    wr(R_CMD, cmd);
-    wait_idle(what);
-    recording = 0;
-    read_bank();
-    row = -1;
-    for (int t = 0; t < rec.size() && row < 0; t++) begin
-      bit all = 1;
-      for (int k = 0; k < ALL_COUNTERS; k++) all &= (bank[k] == 32'(rec[t][k] - base[k]));
-      if (all) row = t;
-    end
-    check(row >= 0, $sformatf("%s: no single cycle matches every counter in the bank", what));
-    if (row >= 0) begin
-      int vrow = -1;
-      for (int t = 0; t < rec_val.size(); t++) begin
-        bit all = 1;
-        for (int v = 0; v < 4; v++) all &= (bank_val[v] == rec_val[t][v]);
-        if (all) vrow = t;
-      end
-      check(vrow >= 0 && vrow - row >= 0 && vrow - row <= 3, $sformatf(
-            "%s: 64-bit values not from the snapshot cycle (%0d, %0d)", what, row, vrow));
-    end
-  endtask
-
   // trail trace window: a responder in place of the tables, with its own answer time
   typedef struct {
     int op;
@@ -857,179 +704,6 @@ module tb_mgt;
     end
   end
 
-  // a window command, with its expected acceptance, and the access it must give
-  task automatic window_cmd(input logic [31:0] cmd, input bit exp_err, input string what);
-    int n = win_ops.size();
-    int op = cmd[4] ? 0 : cmd[5] ? 1 : cmd[6] ? 2 : 3;
-    wr(R_CMD, cmd, exp_err);
-    wait_idle(what);
-    if (exp_err) begin
-      check(win_ops.size() == n, $sformatf("%s: refused command reached the window", what));
-      return;
-    end
-    check(win_ops.size() == n + 1, $sformatf("%s: %0d window accesses", what, win_ops.size() - n));
-    if (win_ops.size() != n + 1) return;
-    check(win_ops[n].op == op && win_ops[n].table_sel == m_tti_addr[13:12] &&
-              win_ops[n].layer == m_tti_addr[10:8] && win_ops[n].byte_sel == m_tti_addr[5:0] &&
-              win_ops[n].wdata == m_tti_wdata[7:0],
-          $sformatf("%s: window access %0d %0d/%0d/%0d %02x", what, win_ops[n].op,
-                    win_ops[n].table_sel, win_ops[n].layer, win_ops[n].byte_sel, win_ops[n].wdata));
-    if (op == 1) m_tti_rdata = win_answer;
-    rd_check(R_TTI_RDATA, m_tti_rdata);
-  endtask
-
-  task automatic test_window();
-    logic [31:0] s;
-    bit err;
-    int polls;
-    // every command on legal entries of each table, answered at once or late
-    for (int pass = 0; pass < 24; pass++) begin
-      logic [1:0] table_sel = pass % 3;
-      logic [2:0] layer = $urandom();
-      logic [5:0] byte_sel = $urandom();
-      if (table_sel == 0 && layer == 1) layer = 2;
-      if (table_sel == 1) byte_sel[5] = 1'b0;
-      win_delay_max = (pass % 2) ? 60 : 3;
-      wr_cfg(R_TTI_ADDR, {$urandom() & 32'hFFFF_C8C0} | {table_sel, 1'b0, layer, 2'b00, byte_sel});
-      wr_cfg(R_TTI_WDATA, $urandom());
-      window_cmd(CMD_TTI_READ, 0, "window read");
-      if (table_sel != 2) begin
-        window_cmd(CMD_TTI_WRITE, 0, "window write");
-        window_cmd(CMD_TTI_VALIDATE, 0, "window validate");
-        window_cmd(CMD_TTI_INVALIDATE, 0, "window invalidate");
-      end
-    end
-
-    // a slow read keeps CMD_BUSY, refuses a second command and leaves TTI_RDATA alone until done
-    win_delay_max = 150;
-    wr_cfg(R_TTI_ADDR, 32'h0000_1705);
-    wr(R_CMD, CMD_TTI_READ);
-    // TTI_RDATA is read ahead of STATUS, so a busy STATUS proves that the data read was the old one
-    polls = 0;
-    do begin
-      logic [31:0] data;
-      rd(R_TTI_RDATA, data, err);
-      rd(R_STATUS, s, err);
-      if (s[ST_CMD_BUSY]) begin
-        check(data == m_tti_rdata, $sformatf("TTI_RDATA %03x changed while the read was busy", data));
-        polls++;
-      end
-    end while (s[ST_CMD_BUSY] && polls < 100);
-    check(polls > 3, $sformatf("slow window read busy for %0d polls only", polls));
-    m_tti_rdata = win_answer;
-    rd_check(R_TTI_RDATA, m_tti_rdata);
-    wr(R_CMD, CMD_TTI_READ);
-    wr(R_CMD, CMD_SNAPSHOT, 1);
-    wr(R_INJECT, 32'h1, 1);
-    wait_idle("read behind a slow read");
-    m_tti_rdata = win_answer;
-    rd_check(R_TTI_RDATA, m_tti_rdata);
-    win_delay_max = 4;
-
-    // entries that do not exist, tables that take no writes, and more than one command bit
-    wr_cfg(R_TTI_ADDR, 32'h0000_3000);
-    window_cmd(CMD_TTI_READ, 1, "table 3");
-    wr_cfg(R_TTI_ADDR, 32'h0000_0100);
-    window_cmd(CMD_TTI_READ, 1, "transmit PM layer");
-    window_cmd(CMD_TTI_WRITE, 1, "transmit PM layer");
-    wr_cfg(R_TTI_ADDR, 32'h0000_1020);
-    window_cmd(CMD_TTI_READ, 1, "expected byte 32");
-    wr_cfg(R_TTI_ADDR, 32'h0000_2100);
-    window_cmd(CMD_TTI_WRITE, 1, "write of the accepted table");
-    window_cmd(CMD_TTI_VALIDATE, 1, "validate of the accepted table");
-    window_cmd(CMD_TTI_INVALIDATE, 1, "invalidate of the accepted table");
-    window_cmd(CMD_TTI_READ, 0, "read of the accepted PM layer");
-    wr_cfg(R_TTI_ADDR, 32'h0000_213F);
-    window_cmd(CMD_TTI_READ, 0, "read of accepted byte 63");
-    window_cmd(CMD_TTI_READ | CMD_TTI_WRITE, 1, "two window bits");
-    window_cmd(CMD_TTI_READ | CMD_SNAPSHOT, 1, "window and snapshot bits");
-    check_all_regs("after the window");
-
-    // A management reset during a slow read drops its result and TTI_RDATA returns to zero. A read
-    // written as soon as the block is idle again waits for the orphaned access and then runs.
-    win_delay_min = 120;
-    win_delay_max = 150;
-    wr_cfg(R_TTI_ADDR, 32'h0000_0203);
-    wr(R_CMD, CMD_TTI_READ);
-    repeat (3) @(posedge pclk);
-    #3.1;
-    presetn_ext = 1'b0;
-    repeat (4) @(posedge pclk);
-    model_mg_reset();
-    release_mg_reset();
-    repeat (2) @(posedge pclk);
-    rd_check(R_TTI_RDATA, 0);
-    win_delay_min = 0;
-    win_delay_max = 4;
-    wait_idle("read across a management reset");
-    rd_check(R_TTI_RDATA, 0);
-    // the datapath keeps the configuration it had
-    check_cfg("after a management reset during a read");
-    check(win_done === 1'b0 && win_ops.size() > 0, "orphaned access already answered");
-    wr_cfg(R_TTI_ADDR, 32'h0000_1004);
-    window_cmd(CMD_TTI_READ, 0, "read behind an orphaned access");
-    check_all_regs("after a management reset during a read");
-  endtask
-
-  // delay measurement start: only a level in originate mode that is not measuring
-  task automatic start_cmd(input int level, input bit exp_err, input string what);
-    int n = dm_starts;
-    wr(R_CMD, CMD_DM_START | (level << 12), exp_err);
-    wait_idle(what);
-    check(dm_starts == n + (exp_err ? 0 : 1), $sformatf("%s: %0d start pulses", what,
-                                                       dm_starts - n));
-    if (!exp_err && dm_starts == n + 1)
-      check(dm_start_level == level, $sformatf("%s: start of level %0d", what, dm_start_level));
-  endtask
-
-  task automatic test_dm_start();
-    for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, 32'h0000_0010 * ((k + 1) % 2));
-    wait_idle("loopback and pass modes");
-    model_handoff();
-    for (int level = 0; level < 8; level++) start_cmd(level, 1, "start outside originate mode");
-
-    // levels 2, 4 and 6 originate
-    for (int k = 1; k < LEVELS; k += 2) wr_cfg(R_TCM_CTRL1 + 4 * k, 32'h0000_0021);
-    wait_idle("originate mode");
-    model_handoff();
-    check_cfg("originate mode");
-    start_cmd(0, 1, "start of level 0");
-    start_cmd(7, 1, "start of level 7");
-    for (int level = 1; level <= LEVELS; level++)
-      start_cmd(level, level % 2, $sformatf("start of level %0d", level));
-    check(cfg_tcm_dm_mode == 12'b10_01_10_01_10_01, "datapath DM modes");
-
-    // a running measurement refuses a start of its own level only
-    tcm_st[3][9] = 1'b1;
-    repeat (4) @(posedge pclk);
-    start_cmd(4, 1, "start of a running level");
-    start_cmd(2, 0, "start beside a running level");
-    tcm_st[3][9] = 1'b0;
-    repeat (4) @(posedge pclk);
-    start_cmd(4, 0, "start after the measurement ended");
-
-    // once CMD_BUSY has cleared, the level already shows the measurement it took
-    dm_runs = 1;
-    start_cmd(6, 0, "start of level 6");
-    start_cmd(6, 1, "second start of level 6");
-    dm_runs = 0;
-    tcm_st[5][9] = 1'b0;
-    repeat (4) @(posedge pclk);
-
-    // a start behind a mode change waits until the change has reached the datapath
-    wr_cfg(R_TCM_CTRL1, 32'h0000_0020);
-    wr(R_CMD, CMD_DM_START | (1 << 12), 1);
-    wait_idle("mode change");
-    model_handoff();
-    start_cmd(1, 0, "start after the mode change");
-    wr_cfg(R_TCM_CTRL1, 32'h0000_0000);
-    start_cmd(1, 1, "start while leaving originate mode");
-    wait_idle("mode change");
-    model_handoff();
-    start_cmd(1, 1, "start after leaving originate mode");
-    check_cfg("after the start tests");
-  endtask
-
   // bits 8:0 only for a level whose receive side monitors or sinks, in the datapath's mode
   function automatic logic [31:0] tcm_status_expected(input int k);
     logic [1:0] rx_mode = d_tcm_ctrl[k][2:1];
@@ -1038,477 +712,1253 @@ module tb_mgt;
     return {20'd0, tcm_st[k][11:9], defects};
   endfunction
 
-  task automatic check_tcm_status(input string when);
-    for (int k = 0; k < LEVELS; k++) begin
-      rd_check(R_TCM_STATUS1 + 4 * k, tcm_status_expected(k));
-      rd_check(R_DM_RESULT1 + 4 * k, tcm_st[k][10] ? {16'd0, dm_result[k]} : 32'd0);
-    end
-    rd_check(R_TTI_STATUS, {tti_tim, tti_rx_valid, tti_exp_valid, tti_tx_valid[6:1], 1'b0,
-                            tti_tx_valid[0]});
-  endtask
-
   // the defects of the status set the alarm bits of the same positions
   task automatic model_tcm_defects();
     for (int k = 0; k < LEVELS; k++) m_tcm_alarm[k][8:0] |= tcm_status_expected(k);
     m_tti_alarm[7:0] |= tti_tim;
   endtask
 
-  task automatic clear_tcm_alarms();
-    for (int k = 0; k < LEVELS; k++) begin
-      wr(R_TCM_ALARM1 + 4 * k, 32'hFFFF_FFFF);
-      m_tcm_alarm[k] = 0;
-    end
-    wr(R_TTI_ALARM, 32'hFFFF_FFFF);
-    m_tti_alarm = 0;
-  endtask
-
-  task automatic test_tcm_status();
-    // each level in each receive mode in turn
-    for (int pass = 0; pass < 8; pass++) begin
-      for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, ((pass + k) % 4) << 1);
-      wait_idle("receive modes");
-      model_handoff();
-      // the last status, seen in the new modes
-      model_tcm_defects();
-      for (int k = 0; k < LEVELS; k++) begin
-        tcm_st[k] = $urandom();
-        dm_result[k] = $urandom();
-      end
-      {tti_tim, tti_rx_valid, tti_exp_valid, tti_tx_valid} = {$urandom(), $urandom()};
-      model_tcm_defects();
-      repeat (5) @(posedge pclk);
-      check_tcm_status("random status");
-      for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_ALARM1 + 4 * k, m_tcm_alarm[k]);
-      rd_check(R_TTI_ALARM, m_tti_alarm);
-      rd_check(R_ALARM, alarm_expected());
-    end
-
-    // a result that changes while DONE is set stays hidden until the synchronizer has settled
-    for (int k = 0; k < LEVELS; k++) tcm_st[k] = 0;
-    tti_tim = 0;
-    {tti_rx_valid, tti_exp_valid, tti_tx_valid} = 0;
-    repeat (5) @(posedge pclk);
-    check_tcm_status("cleared status");
-    @(negedge clk);
-    tcm_st[2][10] = 1'b1;
-    dm_result[2] = 16'hBEEF;
-    repeat (5) @(posedge pclk);
-    rd_check(R_DM_RESULT1 + 8, 32'h0000_BEEF);
-    rd_check(R_TCM_STATUS1 + 8, 32'h0000_0400);
-    tcm_st[2][10] = 1'b0;
-    repeat (5) @(posedge pclk);
-    check_tcm_status("cleared status");
-    clear_tcm_alarms();
-    for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, 0);
-    wait_idle("transparent levels");
-    model_handoff();
-    check_all_regs("after the status test");
-  endtask
-
-  task automatic pulse_tcm_event(input int level, input int bit_index);
-    @(negedge clk);
-    if (level < 0) ev_tti_ecc[bit_index-8] = 1'b1;
-    else if (bit_index == 10) ev_dm_done[level] = 1'b1;
-    else ev_dm_failed[level] = 1'b1;
-    @(negedge clk);
-    ev_tti_ecc = 0;
-    ev_dm_done = 0;
-    ev_dm_failed = 0;
-  endtask
-
-  task automatic test_tcm_alarms();
-    wr(R_ALARM, 32'hFFF_FFFF);
-    m_alarm = 0;
-    clear_tcm_alarms();
-    wr_cfg(R_IRQ_EN, 0);
-    wr_cfg(R_TCM_IRQ_EN, 0);
-    wr_cfg(R_TTI_IRQ_EN, 0);
-    check_all_regs("before the tandem connection alarms");
-
-    // each event sets its own bit, ALARM bit 28 shows it, and its own enable makes irq
-    for (int k = -1; k < LEVELS; k++) begin
-      for (int e = 0; e < 2; e++) begin
-        int b = (k < 0 ? 8 : 10) + e;
-        logic [11:0] reg_addr = k < 0 ? R_TTI_ALARM : R_TCM_ALARM1 + 4 * k;
-        logic [11:0] en_addr = k < 0 ? R_TTI_IRQ_EN : R_TCM_IRQ_EN;
-        pulse_tcm_event(k, b);
-        repeat (12) @(posedge pclk);
-        rd_check(reg_addr, 32'h1 << b);
-        rd_check(R_ALARM, 32'h1000_0000);
-        check(irq == 1'b0, "irq from a disabled tandem connection alarm");
-        wr_cfg(en_addr, 32'h1 << b);
-        repeat (2) @(posedge pclk);
-        check(irq == 1'b1, $sformatf("irq low with alarm bit %0d of %03x enabled", b, reg_addr));
-        wr(R_ALARM, 32'h1000_0000);
-        rd_check(R_ALARM, 32'h1000_0000);
-        wr(reg_addr, 32'h1 << b);
-        rd_check(reg_addr, 0);
-        rd_check(R_ALARM, 0);
-        repeat (2) @(posedge pclk);
-        check(irq == 1'b0, "irq high after the tandem connection clear");
-        wr_cfg(en_addr, 0);
-      end
-    end
-
-    // IRQ_EN bit 28 enables every one of them at once
-    wr_cfg(R_IRQ_EN, 32'h1000_0000);
-    rd_check(R_IRQ_EN, 32'h1000_0000);
-    pulse_tcm_event(3, 11);
-    repeat (12) @(posedge pclk);
-    m_tcm_alarm[3][11] = 1'b1;
-    check(irq == 1'b1, "irq low with IRQ_EN bit 28 and a TCM alarm");
-    wr(R_TCM_ALARM1 + 12, 32'h800);
-    m_tcm_alarm[3] = 0;
-    repeat (2) @(posedge pclk);
-    check(irq == 1'b0, "irq high after the last TCM alarm was cleared");
-    wr_cfg(R_IRQ_EN, 0);
-
-    // a level's defect holds its bit for as long as it lasts, and TCM_IRQ_EN covers every level
-    wr_cfg(R_TCM_CTRL1 + 20, 32'h4);
-    wait_idle("sink on TCM6");
-    model_handoff();
-    tcm_st[5][8] = 1'b1;
-    tcm_st[5][6] = 1'b1;
-    tcm_st[4][8] = 1'b1;
-    wr_cfg(R_TCM_IRQ_EN, 32'h1 << 6);
-    rd_check(R_TCM_IRQ_EN, 32'h1 << 6);
-    wr_cfg(R_TCM_IRQ_EN, 32'hFFFF_FFFF);
-    rd_check(R_TCM_IRQ_EN, 32'hDFF);
-    wr_cfg(R_TCM_IRQ_EN, 32'h1 << 6);
-    repeat (5) @(posedge pclk);
-    model_tcm_defects();
-    wr(R_TCM_ALARM1 + 20, 32'hFFF);
-    rd_check(R_TCM_ALARM1 + 20, 32'h140);
-    rd_check(R_TCM_ALARM1 + 16, 0);
-    check(irq == 1'b1, "irq low during BDI of level 6");
-    tcm_st[5][8] = 1'b0;
-    tcm_st[5][6] = 1'b0;
-    tcm_st[4][8] = 1'b0;
-    repeat (5) @(posedge pclk);
-    clear_tcm_alarms();
-    repeat (2) @(posedge pclk);
-    check(irq == 1'b0, "irq high after BDI of level 6 ended and was cleared");
-    wr_cfg(R_TCM_IRQ_EN, 0);
-    wr_cfg(R_TCM_CTRL1 + 20, 0);
-    wait_idle("transparent TCM6");
-    model_handoff();
-
-    // trace mismatch of any layer sets TTI_ALARM, whatever the level's mode
-    tti_tim = 8'h81;
-    repeat (5) @(posedge pclk);
-    m_tti_alarm = 32'h81;
-    wr(R_TTI_ALARM, 32'h3FF);
-    rd_check(R_TTI_ALARM, 32'h81);
-    rd_check(R_TCM_STATUS1 + 20, 0);
-    tti_tim = 0;
-    repeat (5) @(posedge pclk);
-    clear_tcm_alarms();
-    check_all_regs("after the tandem connection alarms");
-  endtask
-
   // scenarios
   longint unsigned zero_base[ALL_COUNTERS];
   longint unsigned base1[ALL_COUNTERS];
 
-  task automatic release_mg_reset();
-    @(posedge pclk);
-    #0.05;
-    presetn_ext = 1'b1;
-  endtask
+  // shortest and longest hold after rst_n alone
+  int hold_min = 1000;
+  int hold_max = 0;
+  int hold_count = 0;
 
-  task automatic test_first_access_after_mg_reset(input string what, input bit cfg_busy);
-    logic [31:0] d;
-    bit err;
-    // Edges 1 and 2 are still in reset, and edges 3 and 4 see registers but no datapath.
-    release_mg_reset();
-    rd(R_CTRL, d, err);
-    check(err && d == 0, $sformatf("%s: access on edge 2 accepted", what));
-    wr(R_CMD, CMD_SNAPSHOT, 1);
-    rd_check(R_CTRL, 32'h4);
-    rd_check(R_STATUS, status_expected(0, cfg_busy, 1));
-  endtask
+  // Everything that waits on a clock is a method of this class, because the coverage build
+  // copies a module task into every call, and the tests make hundreds of them.
+  class mgt_sequences;
+    // APB master
+    task apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+             input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+      #0.1;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = write;
+      paddr = addr;
+      pwdata = wdata;
+      pstrb = strb;
+      @(posedge pclk);
+      #0.1;
+      penable = 1'b1;
+      @(posedge pclk);
+      check(pready === 1'b1, "pready low");
+      rdata = prdata;
+      err   = pslverr;
+      #0.1;
+      psel = 1'b0;
+      penable = 1'b0;
+      pwrite = 1'b0;
+    endtask
 
-  task automatic test_registers();
-    logic [31:0] d;
-    bit err;
-    logic [31:0] v;
-    // every RW register with random data, read back through the model
-    for (int pass = 0; pass < 3; pass++) begin
-      wr_cfg(R_CTRL, $urandom());
-      wr_cfg(R_LOF_THR, $urandom());
-      wr_cfg(R_LOM_THR, $urandom());
-      wr_cfg(R_MISMATCH, $urandom());
-      wr_cfg(R_TX_AID, $urandom());
-      wr_cfg(R_RX_AID, $urandom());
-      wr_cfg(R_LOAD_CTR_LO, $urandom());
-      wr_cfg(R_LOAD_CTR_HI, $urandom());
-      wr_cfg(R_IRQ_EN, 0);
-      for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, $urandom());
-      wr_cfg(R_SM_TTI_CTRL, $urandom());
-      wr_cfg(R_PM_TTI_CTRL, $urandom());
-      wr_cfg(R_TTI_ADDR, $urandom());
-      wr_cfg(R_TTI_WDATA, $urandom());
-      wr_cfg(R_TCM_IRQ_EN, 0);
-      check_all_regs("walk");
-      wait_idle("configuration");
+    task wr(input logic [11:0] addr, input logic [31:0] data, input bit exp_err = 0);
+      logic [31:0] rdata;
+      bit err;
+      apb(1'b1, addr, data, 4'hF, rdata, err);
+      check(err == exp_err, $sformatf(
+            "write %03x = %08x: pslverr %0d, expected %0d", addr, data, err, exp_err));
+    endtask
+
+    task rd(input logic [11:0] addr, output logic [31:0] data, output bit err);
+      apb(1'b0, addr, 32'h0, 4'hF, data, err);
+    endtask
+
+    task rd_check(input logic [11:0] addr, input logic [31:0] exp, input bit exp_err = 0);
+      logic [31:0] data;
+      bit err;
+      rd(addr, data, err);
+      check(err == exp_err && data == (exp_err ? 32'h0 : exp), $sformatf(
+            "read %03x = %08x err %0d, expected %08x err %0d", addr, data, err, exp, exp_err));
+    endtask
+
+    task wait_idle(input string what);
+      logic [31:0] s;
+      bit err;
+      int n = 0;
+      do begin
+        rd(R_STATUS, s, err);
+        n++;
+      end while ((s[ST_CMD_BUSY] || s[ST_CFG_BUSY] || !s[ST_DP_READY]) && n < 200);
+      check(n < 200, $sformatf("%s: block never idle", what));
+    endtask
+
+    // model-following writes of the RW registers
+    task wr_cfg(input logic [11:0] addr, input logic [31:0] data);
+      wr(addr, data);
+      case (addr)
+        R_CTRL: m_ctrl = data & 32'h17F;
+        R_LOF_THR: m_lof = data;
+        R_LOM_THR: m_lom = data;
+        R_MISMATCH: m_mismatch = data & 32'hF;
+        R_TX_AID: m_tx_aid = data;
+        R_RX_AID: m_rx_aid = data;
+        R_IRQ_EN: m_irq_en = data & 32'h1FFF_FFFF;
+        R_SM_TTI_CTRL: m_sm_tti = data & 32'h3400;
+        R_PM_TTI_CTRL: m_pm_tti = data & 32'h3400;
+        R_TTI_ADDR: m_tti_addr = data & 32'h373F;
+        R_TTI_WDATA: m_tti_wdata = data & 32'hFF;
+        R_TCM_IRQ_EN: m_tcm_irq_en = data & 32'hDFF;
+        R_TTI_IRQ_EN: m_tti_irq_en = data & 32'h3FF;
+        R_LOAD_CTR_LO: m_load_ctr[31:0] = data;
+        R_LOAD_CTR_HI: m_load_ctr[63:32] = data;
+        default: ;
+      endcase
+      if (addr >= R_KEY0 && addr < R_KEY0 + 32) begin
+        m_key[255-32*((addr-R_KEY0)/4)-:32] = data;
+        m_key_staged[(addr-R_KEY0)/4] = 1'b1;
+      end
+      if (addr >= R_TCM_CTRL1 && addr < R_TCM_CTRL1 + 4 * LEVELS)
+        m_tcm_ctrl[(addr-R_TCM_CTRL1)/4] = data & 32'h3737;
+    endtask
+
+    task check_all_regs(input string when);
+      rd_check(R_ID, 32'h4B444F54);
+      rd_check(R_VERSION, 32'h00010001);
+      rd_check(R_CTRL, m_ctrl);
+      rd_check(R_LOF_THR, m_lof);
+      rd_check(R_LOM_THR, m_lom);
+      rd_check(R_MISMATCH, m_mismatch);
+      rd_check(R_TX_AID, m_tx_aid);
+      rd_check(R_RX_AID, m_rx_aid);
+      rd_check(R_LOAD_CTR_LO, m_load_ctr[31:0]);
+      rd_check(R_LOAD_CTR_HI, m_load_ctr[63:32]);
+      rd_check(R_IRQ_EN, m_irq_en);
+      rd_check(R_ALARM, alarm_expected());
+      for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_CTRL1 + 4 * k, m_tcm_ctrl[k]);
+      rd_check(R_SM_TTI_CTRL, m_sm_tti);
+      rd_check(R_PM_TTI_CTRL, m_pm_tti);
+      rd_check(R_TTI_ADDR, m_tti_addr);
+      rd_check(R_TTI_WDATA, m_tti_wdata);
+      rd_check(R_TTI_RDATA, m_tti_rdata);
+      for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_ALARM1 + 4 * k, m_tcm_alarm[k]);
+      rd_check(R_TTI_ALARM, m_tti_alarm);
+      rd_check(R_TCM_IRQ_EN, m_tcm_irq_en);
+      rd_check(R_TTI_IRQ_EN, m_tti_irq_en);
+    endtask
+
+    task read_bank();
+      logic [31:0] lo, hi;
+      bit err;
+      for (int k = 0; k < COUNTERS; k++) begin
+        rd(R_CNT0 + 4 * k, bank[k], err);
+        check(!err, "counter read refused");
+      end
+      for (int k = 0; k < PRBS_LANES; k++) begin
+        rd(R_PRBS0 + 4 * k, bank[COUNTERS+k], err);
+        check(!err, "PRBS counter read refused");
+      end
+      for (int k = 0; k < TCM_COUNTERS; k++) begin
+        rd(R_TCM_CNT0 + 4 * k, bank[TCM_FIRST+k], err);
+        check(!err, "tandem connection counter read refused");
+      end
+      for (int v = 0; v < 4; v++) begin
+        rd(R_VAL0 + 8 * v, lo, err);
+        rd(R_VAL0 + 8 * v + 4, hi, err);
+        bank_val[v] = {hi, lo};
+      end
+    endtask
+
+    // a snapshot, and the record row that every counter of the bank matches
+    task snapshot(input logic [31:0] cmd, input longint unsigned base[ALL_COUNTERS], output int row,
+                  input string what);
+      rec.delete();
+      rec_val.delete();
+      recording = 1;
+      wr(R_CMD, cmd);
+      wait_idle(what);
+      recording = 0;
+      read_bank();
+      row = -1;
+      for (int t = 0; t < rec.size() && row < 0; t++) begin
+        bit all = 1;
+        for (int k = 0; k < ALL_COUNTERS; k++) all &= (bank[k] == 32'(rec[t][k] - base[k]));
+        if (all) row = t;
+      end
+      check(row >= 0, $sformatf("%s: no single cycle matches every counter in the bank", what));
+      if (row >= 0) begin
+        int vrow = -1;
+        for (int t = 0; t < rec_val.size(); t++) begin
+          bit all = 1;
+          for (int v = 0; v < 4; v++) all &= (bank_val[v] == rec_val[t][v]);
+          if (all) vrow = t;
+        end
+        check(vrow >= 0 && vrow - row >= 0 && vrow - row <= 3, $sformatf(
+              "%s: 64-bit values not from the snapshot cycle (%0d, %0d)", what, row, vrow));
+      end
+    endtask
+
+    // a window command, with its expected acceptance, and the access it must give
+    task window_cmd(input logic [31:0] cmd, input bit exp_err, input string what);
+      int n = win_ops.size();
+      int op = cmd[4] ? 0 : cmd[5] ? 1 : cmd[6] ? 2 : 3;
+      wr(R_CMD, cmd, exp_err);
+      wait_idle(what);
+      if (exp_err) begin
+        check(win_ops.size() == n, $sformatf("%s: refused command reached the window", what));
+        return;
+      end
+      check(win_ops.size() == n + 1, $sformatf("%s: %0d window accesses", what, win_ops.size() - n
+            ));
+      if (win_ops.size() != n + 1) return;
+      check(
+          win_ops[n].op == op && win_ops[n].table_sel == m_tti_addr[13:12] &&
+                win_ops[n].layer == m_tti_addr[10:8] && win_ops[n].byte_sel == m_tti_addr[5:0] &&
+                win_ops[n].wdata == m_tti_wdata[7:0],
+          $sformatf(
+          "%s: window access %0d %0d/%0d/%0d %02x",
+          what,
+          win_ops[n].op,
+          win_ops[n].table_sel,
+          win_ops[n].layer,
+          win_ops[n].byte_sel,
+          win_ops[n].wdata
+          ));
+      if (op == 1) m_tti_rdata = win_answer;
+      rd_check(R_TTI_RDATA, m_tti_rdata);
+    endtask
+
+    task test_window();
+      logic [31:0] s;
+      bit err;
+      int polls;
+      // every command on legal entries of each table, answered at once or late
+      for (int pass = 0; pass < 24; pass++) begin
+        logic [1:0] table_sel = pass % 3;
+        logic [2:0] layer = $urandom();
+        logic [5:0] byte_sel = $urandom();
+        if (table_sel == 0 && layer == 1) layer = 2;
+        if (table_sel == 1) byte_sel[5] = 1'b0;
+        win_delay_max = (pass % 2) ? 60 : 3;
+        wr_cfg(R_TTI_ADDR,
+               {$urandom() & 32'hFFFF_C8C0} | {table_sel, 1'b0, layer, 2'b00, byte_sel});
+        wr_cfg(R_TTI_WDATA, $urandom());
+        window_cmd(CMD_TTI_READ, 0, "window read");
+        if (table_sel != 2) begin
+          window_cmd(CMD_TTI_WRITE, 0, "window write");
+          window_cmd(CMD_TTI_VALIDATE, 0, "window validate");
+          window_cmd(CMD_TTI_INVALIDATE, 0, "window invalidate");
+        end
+      end
+
+      // a slow read keeps CMD_BUSY, refuses a second command and leaves TTI_RDATA alone until done
+      win_delay_max = 150;
+      wr_cfg(R_TTI_ADDR, 32'h0000_1705);
+      wr(R_CMD, CMD_TTI_READ);
+      // TTI_RDATA is read ahead of STATUS, so a busy STATUS proves that the data read was the old one
+      polls = 0;
+      do begin
+        logic [31:0] data;
+        rd(R_TTI_RDATA, data, err);
+        rd(R_STATUS, s, err);
+        if (s[ST_CMD_BUSY]) begin
+          check(data == m_tti_rdata, $sformatf(
+                "TTI_RDATA %03x changed while the read was busy", data));
+          polls++;
+        end
+      end while (s[ST_CMD_BUSY] && polls < 100);
+      check(polls > 3, $sformatf("slow window read busy for %0d polls only", polls));
+      m_tti_rdata = win_answer;
+      rd_check(R_TTI_RDATA, m_tti_rdata);
+      wr(R_CMD, CMD_TTI_READ);
+      wr(R_CMD, CMD_SNAPSHOT, 1);
+      wr(R_INJECT, 32'h1, 1);
+      wait_idle("read behind a slow read");
+      m_tti_rdata = win_answer;
+      rd_check(R_TTI_RDATA, m_tti_rdata);
+      win_delay_max = 4;
+
+      // entries that do not exist, tables that take no writes, and more than one command bit
+      wr_cfg(R_TTI_ADDR, 32'h0000_3000);
+      window_cmd(CMD_TTI_READ, 1, "table 3");
+      wr_cfg(R_TTI_ADDR, 32'h0000_0100);
+      window_cmd(CMD_TTI_READ, 1, "transmit PM layer");
+      window_cmd(CMD_TTI_WRITE, 1, "transmit PM layer");
+      wr_cfg(R_TTI_ADDR, 32'h0000_1020);
+      window_cmd(CMD_TTI_READ, 1, "expected byte 32");
+      wr_cfg(R_TTI_ADDR, 32'h0000_2100);
+      window_cmd(CMD_TTI_WRITE, 1, "write of the accepted table");
+      window_cmd(CMD_TTI_VALIDATE, 1, "validate of the accepted table");
+      window_cmd(CMD_TTI_INVALIDATE, 1, "invalidate of the accepted table");
+      window_cmd(CMD_TTI_READ, 0, "read of the accepted PM layer");
+      wr_cfg(R_TTI_ADDR, 32'h0000_213F);
+      window_cmd(CMD_TTI_READ, 0, "read of accepted byte 63");
+      window_cmd(CMD_TTI_READ | CMD_TTI_WRITE, 1, "two window bits");
+      window_cmd(CMD_TTI_READ | CMD_SNAPSHOT, 1, "window and snapshot bits");
+      check_all_regs("after the window");
+
+      // A management reset during a slow read drops its result and TTI_RDATA returns to zero. A read
+      // written as soon as the block is idle again waits for the orphaned access and then runs.
+      win_delay_min = 120;
+      win_delay_max = 150;
+      wr_cfg(R_TTI_ADDR, 32'h0000_0203);
+      wr(R_CMD, CMD_TTI_READ);
+      repeat (3) @(posedge pclk);
+      #3.1;
+      presetn_ext = 1'b0;
+      repeat (4) @(posedge pclk);
+      model_mg_reset();
+      release_mg_reset();
+      repeat (2) @(posedge pclk);
+      rd_check(R_TTI_RDATA, 0);
+      win_delay_min = 0;
+      win_delay_max = 4;
+      wait_idle("read across a management reset");
+      rd_check(R_TTI_RDATA, 0);
+      // the datapath keeps the configuration it had
+      check_cfg("after a management reset during a read");
+      check(win_done === 1'b0 && win_ops.size() > 0, "orphaned access already answered");
+      wr_cfg(R_TTI_ADDR, 32'h0000_1004);
+      window_cmd(CMD_TTI_READ, 0, "read behind an orphaned access");
+      check_all_regs("after a management reset during a read");
+    endtask
+
+    // delay measurement start: only a level in originate mode that is not measuring
+    task start_cmd(input int level, input bit exp_err, input string what);
+      int n = dm_starts;
+      wr(R_CMD, CMD_DM_START | (level << 12), exp_err);
+      wait_idle(what);
+      check(dm_starts == n + (exp_err ? 0 : 1), $sformatf(
+            "%s: %0d start pulses", what, dm_starts - n));
+      if (!exp_err && dm_starts == n + 1)
+        check(dm_start_level == level, $sformatf("%s: start of level %0d", what, dm_start_level));
+    endtask
+
+    task test_dm_start();
+      for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, 32'h0000_0010 * ((k + 1) % 2));
+      wait_idle("loopback and pass modes");
       model_handoff();
-      check_cfg("after handoff");
-    end
+      for (int level = 0; level < 8; level++) start_cmd(level, 1, "start outside originate mode");
 
-    // two writes in quick succession end with the second set in the datapath
-    wr_cfg(R_TX_AID, 32'h1111_2222);
-    wr_cfg(R_TX_AID, 32'h3333_4444);
-    wr_cfg(R_CTRL, 32'h0000_0005);
-    wait_idle("back-to-back configuration");
-    model_handoff();
-    check_cfg("back-to-back writes");
+      // levels 2, 4 and 6 originate
+      for (int k = 1; k < LEVELS; k += 2) wr_cfg(R_TCM_CTRL1 + 4 * k, 32'h0000_0021);
+      wait_idle("originate mode");
+      model_handoff();
+      check_cfg("originate mode");
+      start_cmd(0, 1, "start of level 0");
+      start_cmd(7, 1, "start of level 7");
+      for (int level = 1; level <= LEVELS; level++)
+        start_cmd(level, level % 2, $sformatf("start of level %0d", level));
+      check(cfg_tcm_dm_mode == 12'b10_01_10_01_10_01, "datapath DM modes");
 
-    // status and lane lock from the datapath
-    for (int pass = 0; pass < 4; pass++) begin
-      st_bits = $urandom() & 32'hF33FF;
-      st_lane_lock = $urandom();
-      m_alarm[9:0] |= defects_of(st_bits);
+      // a running measurement refuses a start of its own level only
+      tcm_st[3][9] = 1'b1;
+      repeat (4) @(posedge pclk);
+      start_cmd(4, 1, "start of a running level");
+      start_cmd(2, 0, "start beside a running level");
+      tcm_st[3][9] = 1'b0;
+      repeat (4) @(posedge pclk);
+      start_cmd(4, 0, "start after the measurement ended");
+
+      // once CMD_BUSY has cleared, the level already shows the measurement it took
+      dm_runs = 1;
+      start_cmd(6, 0, "start of level 6");
+      start_cmd(6, 1, "second start of level 6");
+      dm_runs = 0;
+      tcm_st[5][9] = 1'b0;
+      repeat (4) @(posedge pclk);
+
+      // a start behind a mode change waits until the change has reached the datapath
+      wr_cfg(R_TCM_CTRL1, 32'h0000_0020);
+      wr(R_CMD, CMD_DM_START | (1 << 12), 1);
+      wait_idle("mode change");
+      model_handoff();
+      start_cmd(1, 0, "start after the mode change");
+      wr_cfg(R_TCM_CTRL1, 32'h0000_0000);
+      start_cmd(1, 1, "start while leaving originate mode");
+      wait_idle("mode change");
+      model_handoff();
+      start_cmd(1, 1, "start after leaving originate mode");
+      check_cfg("after the start tests");
+    endtask
+
+    task check_tcm_status(input string when);
+      for (int k = 0; k < LEVELS; k++) begin
+        rd_check(R_TCM_STATUS1 + 4 * k, tcm_status_expected(k));
+        rd_check(R_DM_RESULT1 + 4 * k, tcm_st[k][10] ? {16'd0, dm_result[k]} : 32'd0);
+      end
+      rd_check(R_TTI_STATUS, {
+               tti_tim, tti_rx_valid, tti_exp_valid, tti_tx_valid[6:1], 1'b0, tti_tx_valid[0]});
+    endtask
+
+    task clear_tcm_alarms();
+      for (int k = 0; k < LEVELS; k++) begin
+        wr(R_TCM_ALARM1 + 4 * k, 32'hFFFF_FFFF);
+        m_tcm_alarm[k] = 0;
+      end
+      wr(R_TTI_ALARM, 32'hFFFF_FFFF);
+      m_tti_alarm = 0;
+    endtask
+
+    task test_tcm_status();
+      // each level in each receive mode in turn
+      for (int pass = 0; pass < 8; pass++) begin
+        for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, ((pass + k) % 4) << 1);
+        wait_idle("receive modes");
+        model_handoff();
+        // the last status, seen in the new modes
+        model_tcm_defects();
+        for (int k = 0; k < LEVELS; k++) begin
+          tcm_st[k] = $urandom();
+          dm_result[k] = $urandom();
+        end
+        {tti_tim, tti_rx_valid, tti_exp_valid, tti_tx_valid} = {$urandom(), $urandom()};
+        model_tcm_defects();
+        repeat (5) @(posedge pclk);
+        check_tcm_status("random status");
+        for (int k = 0; k < LEVELS; k++) rd_check(R_TCM_ALARM1 + 4 * k, m_tcm_alarm[k]);
+        rd_check(R_TTI_ALARM, m_tti_alarm);
+        rd_check(R_ALARM, alarm_expected());
+      end
+
+      // a result that changes while DONE is set stays hidden until the synchronizer has settled
+      for (int k = 0; k < LEVELS; k++) tcm_st[k] = 0;
+      tti_tim = 0;
+      {tti_rx_valid, tti_exp_valid, tti_tx_valid} = 0;
+      repeat (5) @(posedge pclk);
+      check_tcm_status("cleared status");
+      @(negedge clk);
+      tcm_st[2][10] = 1'b1;
+      dm_result[2]  = 16'hBEEF;
+      repeat (5) @(posedge pclk);
+      rd_check(R_DM_RESULT1 + 8, 32'h0000_BEEF);
+      rd_check(R_TCM_STATUS1 + 8, 32'h0000_0400);
+      tcm_st[2][10] = 1'b0;
+      repeat (5) @(posedge pclk);
+      check_tcm_status("cleared status");
+      clear_tcm_alarms();
+      for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, 0);
+      wait_idle("transparent levels");
+      model_handoff();
+      check_all_regs("after the status test");
+    endtask
+
+    task pulse_tcm_event(input int level, input int bit_index);
+      @(negedge clk);
+      if (level < 0) ev_tti_ecc[bit_index-8] = 1'b1;
+      else if (bit_index == 10) ev_dm_done[level] = 1'b1;
+      else ev_dm_failed[level] = 1'b1;
+      @(negedge clk);
+      ev_tti_ecc   = 0;
+      ev_dm_done   = 0;
+      ev_dm_failed = 0;
+    endtask
+
+    task test_tcm_alarms();
+      wr(R_ALARM, 32'hFFF_FFFF);
+      m_alarm = 0;
+      clear_tcm_alarms();
+      wr_cfg(R_IRQ_EN, 0);
+      wr_cfg(R_TCM_IRQ_EN, 0);
+      wr_cfg(R_TTI_IRQ_EN, 0);
+      check_all_regs("before the tandem connection alarms");
+
+      // each event sets its own bit, ALARM bit 28 shows it, and its own enable makes irq
+      for (int k = -1; k < LEVELS; k++) begin
+        for (int e = 0; e < 2; e++) begin
+          int b = (k < 0 ? 8 : 10) + e;
+          logic [11:0] reg_addr = k < 0 ? R_TTI_ALARM : R_TCM_ALARM1 + 4 * k;
+          logic [11:0] en_addr = k < 0 ? R_TTI_IRQ_EN : R_TCM_IRQ_EN;
+          pulse_tcm_event(k, b);
+          repeat (12) @(posedge pclk);
+          rd_check(reg_addr, 32'h1 << b);
+          rd_check(R_ALARM, 32'h1000_0000);
+          check(irq == 1'b0, "irq from a disabled tandem connection alarm");
+          wr_cfg(en_addr, 32'h1 << b);
+          repeat (2) @(posedge pclk);
+          check(irq == 1'b1, $sformatf("irq low with alarm bit %0d of %03x enabled", b, reg_addr));
+          wr(R_ALARM, 32'h1000_0000);
+          rd_check(R_ALARM, 32'h1000_0000);
+          wr(reg_addr, 32'h1 << b);
+          rd_check(reg_addr, 0);
+          rd_check(R_ALARM, 0);
+          repeat (2) @(posedge pclk);
+          check(irq == 1'b0, "irq high after the tandem connection clear");
+          wr_cfg(en_addr, 0);
+        end
+      end
+
+      // IRQ_EN bit 28 enables every one of them at once
+      wr_cfg(R_IRQ_EN, 32'h1000_0000);
+      rd_check(R_IRQ_EN, 32'h1000_0000);
+      pulse_tcm_event(3, 11);
+      repeat (12) @(posedge pclk);
+      m_tcm_alarm[3][11] = 1'b1;
+      check(irq == 1'b1, "irq low with IRQ_EN bit 28 and a TCM alarm");
+      wr(R_TCM_ALARM1 + 12, 32'h800);
+      m_tcm_alarm[3] = 0;
+      repeat (2) @(posedge pclk);
+      check(irq == 1'b0, "irq high after the last TCM alarm was cleared");
+      wr_cfg(R_IRQ_EN, 0);
+
+      // a level's defect holds its bit for as long as it lasts, and TCM_IRQ_EN covers every level
+      wr_cfg(R_TCM_CTRL1 + 20, 32'h4);
+      wait_idle("sink on TCM6");
+      model_handoff();
+      tcm_st[5][8] = 1'b1;
+      tcm_st[5][6] = 1'b1;
+      tcm_st[4][8] = 1'b1;
+      wr_cfg(R_TCM_IRQ_EN, 32'h1 << 6);
+      rd_check(R_TCM_IRQ_EN, 32'h1 << 6);
+      wr_cfg(R_TCM_IRQ_EN, 32'hFFFF_FFFF);
+      rd_check(R_TCM_IRQ_EN, 32'hDFF);
+      wr_cfg(R_TCM_IRQ_EN, 32'h1 << 6);
+      repeat (5) @(posedge pclk);
+      model_tcm_defects();
+      wr(R_TCM_ALARM1 + 20, 32'hFFF);
+      rd_check(R_TCM_ALARM1 + 20, 32'h140);
+      rd_check(R_TCM_ALARM1 + 16, 0);
+      check(irq == 1'b1, "irq low during BDI of level 6");
+      tcm_st[5][8] = 1'b0;
+      tcm_st[5][6] = 1'b0;
+      tcm_st[4][8] = 1'b0;
+      repeat (5) @(posedge pclk);
+      clear_tcm_alarms();
+      repeat (2) @(posedge pclk);
+      check(irq == 1'b0, "irq high after BDI of level 6 ended and was cleared");
+      wr_cfg(R_TCM_IRQ_EN, 0);
+      wr_cfg(R_TCM_CTRL1 + 20, 0);
+      wait_idle("transparent TCM6");
+      model_handoff();
+
+      // trace mismatch of any layer sets TTI_ALARM, whatever the level's mode
+      tti_tim = 8'h81;
+      repeat (5) @(posedge pclk);
+      m_tti_alarm = 32'h81;
+      wr(R_TTI_ALARM, 32'h3FF);
+      rd_check(R_TTI_ALARM, 32'h81);
+      rd_check(R_TCM_STATUS1 + 20, 0);
+      tti_tim = 0;
+      repeat (5) @(posedge pclk);
+      clear_tcm_alarms();
+      check_all_regs("after the tandem connection alarms");
+    endtask
+
+    task release_mg_reset();
+      @(posedge pclk);
+      #0.05;
+      presetn_ext = 1'b1;
+    endtask
+
+    task test_first_access_after_mg_reset(input string what, input bit cfg_busy);
+      logic [31:0] d;
+      bit err;
+      // Edges 1 and 2 are still in reset, and edges 3 and 4 see registers but no datapath.
+      release_mg_reset();
+      rd(R_CTRL, d, err);
+      check(err && d == 0, $sformatf("%s: access on edge 2 accepted", what));
+      wr(R_CMD, CMD_SNAPSHOT, 1);
+      rd_check(R_CTRL, 32'h4);
+      rd_check(R_STATUS, status_expected(0, cfg_busy, 1));
+    endtask
+
+    task test_registers();
+      logic [31:0] d;
+      bit err;
+      logic [31:0] v;
+      // every RW register with random data, read back through the model
+      for (int pass = 0; pass < 3; pass++) begin
+        wr_cfg(R_CTRL, $urandom());
+        wr_cfg(R_LOF_THR, $urandom());
+        wr_cfg(R_LOM_THR, $urandom());
+        wr_cfg(R_MISMATCH, $urandom());
+        wr_cfg(R_TX_AID, $urandom());
+        wr_cfg(R_RX_AID, $urandom());
+        wr_cfg(R_LOAD_CTR_LO, $urandom());
+        wr_cfg(R_LOAD_CTR_HI, $urandom());
+        wr_cfg(R_IRQ_EN, 0);
+        for (int k = 0; k < LEVELS; k++) wr_cfg(R_TCM_CTRL1 + 4 * k, $urandom());
+        wr_cfg(R_SM_TTI_CTRL, $urandom());
+        wr_cfg(R_PM_TTI_CTRL, $urandom());
+        wr_cfg(R_TTI_ADDR, $urandom());
+        wr_cfg(R_TTI_WDATA, $urandom());
+        wr_cfg(R_TCM_IRQ_EN, 0);
+        check_all_regs("walk");
+        wait_idle("configuration");
+        model_handoff();
+        check_cfg("after handoff");
+      end
+
+      // two writes in quick succession end with the second set in the datapath
+      wr_cfg(R_TX_AID, 32'h1111_2222);
+      wr_cfg(R_TX_AID, 32'h3333_4444);
+      wr_cfg(R_CTRL, 32'h0000_0005);
+      wait_idle("back-to-back configuration");
+      model_handoff();
+      check_cfg("back-to-back writes");
+
+      // status and lane lock from the datapath
+      for (int pass = 0; pass < 4; pass++) begin
+        st_bits = $urandom() & 32'hF33FF;
+        st_lane_lock = $urandom();
+        m_alarm[9:0] |= defects_of(st_bits);
+        repeat (4) @(posedge pclk);
+        rd_check(R_STATUS, status_expected(0, 0, 1));
+        rd_check(R_LANE_LOCK, {12'h0, st_lane_lock});
+      end
+      st_bits = 20'h1;
+      repeat (4) @(posedge pclk);
+
+      // refusals
+      wr(12'h008, 1, 1);
+      wr(12'h02C, 1, 1);
+      wr(12'h088, 1, 1);
+      wr(12'h158, 1, 1);
+      wr(12'h27C, 1, 1);
+      wr(12'h298, 1, 1);
+      wr(12'h248, 1, 1);
+      wr(12'h338, 1, 1);
+      rd_check(12'h27C, 0, 1);
+      rd_check(12'h338, 0, 1);
+      rd_check(12'h2FC, 0, 1);
+      wr(12'hFFC, 1, 1);
+      rd_check(12'h008, 0, 1);
+      rd_check(12'h1D0, 0, 1);
+      rd_check(12'h011, 0, 1);
+      wr(12'h012, 32'h5, 1);
+      wr(R_ID, 1, 1);
+      wr(R_VERSION, 1, 1);
+      wr(R_STATUS, 1, 1);
+      wr(R_LANE_LOCK, 1, 1);
+      wr(R_CNT0, 1, 1);
+      wr(R_PRBS0 + 8, 1, 1);
+      wr(R_VAL0 + 4, 1, 1);
+      rd_check(R_CMD, 0, 1);
+      rd_check(R_INJECT, 0, 1);
+      for (int k = 0; k < 8; k++) rd_check(R_KEY0 + 4 * k, 0, 1);
+      apb(1'b1, R_CTRL, 32'h0000_0100, 4'h3, d, err);
+      check(err, "partial write accepted");
+      rd_check(R_CTRL, m_ctrl);
+      pprot = 3'b111;
+      rd_check(R_ID, 32'h4B444F54);
+      pprot = 3'b000;
+      wr(R_CMD, 32'h0, 1);
+      wr(R_CMD, CMD_SNAPSHOT | CMD_ZEROIZE, 1);
+      wr(R_INJECT, 32'h0, 1);
+      wr(R_INJECT, 32'hFFF8_0000, 1);
+      wr(R_TTI_RDATA, 1, 1);
+      wr(R_TTI_STATUS, 1, 1);
+      wr(R_TCM_STATUS1 + 8, 1, 1);
+      wr(R_DM_RESULT1 + 20, 1, 1);
+      wr(R_TCM_CNT0 + 12, 1, 1);
+      check_all_regs("after refusals");
+    endtask
+
+    task test_keys();
+      logic [255:0] key;
+      int n;
+      st_bits[10] = 1'b0;
+      st_bits[11] = 1'b1;
+      repeat (4) @(posedge pclk);
+
+      // stage, check nothing reads back, load transmit slot 1
+      for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
+      wr_cfg(R_LOAD_CTR_LO, 32'h0000_0005);
+      wr_cfg(R_LOAD_CTR_HI, 32'hA5A5_0001);
+      for (int k = 0; k < 8; k++) rd_check(R_KEY0 + 4 * k, 0, 1);
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      key = m_key;
+      n   = loads.size();
+      wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      rd_check(R_STATUS, status_expected(1, 0, 1));
+      wait_idle("key load");
+      check(loads.size() == n + 1, "no key load pulse");
+      if (loads.size() == n + 1) begin
+        check(
+            !loads[n].rx && loads[n].slot && loads[n].key == key && loads[n].ctr == 64'hA5A5_0001_0000_0005,
+            "transmit key load carried the wrong key, slot or counter");
+      end
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      rd_check(R_LOAD_CTR_LO, 0);
+      rd_check(R_LOAD_CTR_HI, 0);
+      check(key_ld_key == 0 && key_ld_ctr == 0, "key still on the load bus after the load");
+
+      // the staging was cleared: a receive load now carries zeros, into the active receive slot
+      wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX | CMD_SLOT1);
+      wait_idle("receive key load");
+      check(
+          loads.size() == n + 2 && loads[n+1].rx && loads[n+1].slot && loads[n+1].key == 0 &&
+            loads[n+1].ctr == 0,
+          "receive load after a load did not carry cleared staging");
+
+      // the active transmit slot is refused while it holds a key, and keeps the staging
+      wr_cfg(R_KEY0 + 12, 32'hDEAD_BEEF);
+      st_bits[13:12] = 2'b11;
+      repeat (4) @(posedge pclk);
+      wr(R_CMD, CMD_KEY_LOAD, 1);
+      st_bits[10] = 1'b1;
+      repeat (4) @(posedge pclk);
+      wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1, 1);
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      st_bits[13:12] = 2'b00;
+      repeat (4) @(posedge pclk);
+
+      // a busy key engine is refused for its own direction only
+      st_bits[18] = 1'b1;
+      repeat (4) @(posedge pclk);
+      wr(R_CMD, CMD_KEY_LOAD, 1);
+      st_bits[18] = 1'b0;
+      st_bits[19] = 1'b1;
+      repeat (4) @(posedge pclk);
+      wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX, 1);
+      st_bits[19] = 1'b0;
+      repeat (4) @(posedge pclk);
+      check(loads.size() == n + 2, "a refused load pulsed");
+
+      // transmit slot 0 while slot 1 is active
+      key = m_key;
+      wr(R_CMD, CMD_KEY_LOAD);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      // a second command while the first is in flight is refused
+      wr(R_INJECT, 32'h1, 1);
+      wait_idle("second transmit load");
+      check(loads.size() == n + 3 && !loads[n+2].rx && !loads[n+2].slot && loads[n+2].key == key,
+            "transmit load of slot 0");
+
+      // zeroize clears the staging and pulses once
+      for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
+      wr_cfg(R_LOAD_CTR_LO, 32'h77);
+      n = zeroizes;
+      wr(R_CMD, CMD_ZEROIZE);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      wait_idle("zeroize");
+      check(zeroizes == n + 1, "zeroize did not pulse once");
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      rd_check(R_LOAD_CTR_LO, 0);
+
+      // the active transmit slot may be loaded while it holds no key
+      n = loads.size();
+      for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, 32'h1000_0000 + k);
+      wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      wait_idle("load of the empty active slot");
+      check(loads.size() == n + 1 && !loads[n].rx && loads[n].slot,
+            "empty active transmit slot not loaded");
+
+      // error insertion, all requested lines in one cycle
+      for (int b = 0; b < INJ_BITS; b++) inj_pulses[b] = 0;
+      wr(R_INJECT, 32'h5_5555);
+      wait_idle("inject");
+      wr(R_INJECT, 32'h2_AAAA);
+      wait_idle("inject");
+      for (int b = 0; b < INJ_BITS; b++)
+        check(inj_pulses[b] == 1, $sformatf("injection line %0d pulsed %0d times", b, inj_pulses[b]
+              ));
+      check(inj_last == 19'h2_AAAA, "injection lines not pulsed together");
+    endtask
+
+    // A load of the transmit slot switched away from is refused while that slot's own in-use bit
+    // is set, which STATUS shows as TX_SLOT_DRAIN. Receive loads and the active slot keep their rules.
+    task test_drain();
+      logic [31:0] s;
+      bit err;
+      int n = loads.size();
+      st_bits[10] = 1'b1;
+      st_bits[13:12] = 2'b11;
+      st_in_use = 2'b11;
+      for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
+      repeat (4) @(posedge pclk);
+      rd(R_STATUS, s, err);
+      check(!err && s[ST_TX_SLOT_DRAIN], "TX_SLOT_DRAIN clear while transmit slot 0 drains");
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      wr(R_CMD, CMD_KEY_LOAD, 1);
+      wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1, 1);
+      wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      wait_idle("receive load while transmit slot 0 drains");
+      check(loads.size() == n + 1 && loads[n].rx && !loads[n].slot,
+            "receive load refused while a transmit slot drains");
+
+      // the active slot's own bit does not drain it, so the other slot loads
+      st_bits[10] = 1'b0;
+      st_in_use   = 2'b01;
       repeat (4) @(posedge pclk);
       rd_check(R_STATUS, status_expected(0, 0, 1));
-      rd_check(R_LANE_LOCK, {12'h0, st_lane_lock});
-    end
-    st_bits = 20'h1;
-    repeat (4) @(posedge pclk);
+      wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
+      wait_idle("load of the idle transmit slot");
+      check(loads.size() == n + 2 && !loads[n+1].rx && loads[n+1].slot,
+            "idle transmit slot 1 not loaded");
 
-    // refusals
-    wr(12'h008, 1, 1);
-    wr(12'h02C, 1, 1);
-    wr(12'h088, 1, 1);
-    wr(12'h158, 1, 1);
-    wr(12'h27C, 1, 1);
-    wr(12'h298, 1, 1);
-    wr(12'h248, 1, 1);
-    wr(12'h338, 1, 1);
-    rd_check(12'h27C, 0, 1);
-    rd_check(12'h338, 0, 1);
-    rd_check(12'h2FC, 0, 1);
-    wr(12'hFFC, 1, 1);
-    rd_check(12'h008, 0, 1);
-    rd_check(12'h1D0, 0, 1);
-    rd_check(12'h011, 0, 1);
-    wr(12'h012, 32'h5, 1);
-    wr(R_ID, 1, 1);
-    wr(R_VERSION, 1, 1);
-    wr(R_STATUS, 1, 1);
-    wr(R_LANE_LOCK, 1, 1);
-    wr(R_CNT0, 1, 1);
-    wr(R_PRBS0 + 8, 1, 1);
-    wr(R_VAL0 + 4, 1, 1);
-    rd_check(R_CMD, 0, 1);
-    rd_check(R_INJECT, 0, 1);
-    for (int k = 0; k < 8; k++) rd_check(R_KEY0 + 4 * k, 0, 1);
-    apb(1'b1, R_CTRL, 32'h0000_0100, 4'h3, d, err);
-    check(err, "partial write accepted");
-    rd_check(R_CTRL, m_ctrl);
-    pprot = 3'b111;
-    rd_check(R_ID, 32'h4B444F54);
-    pprot = 3'b000;
-    wr(R_CMD, 32'h0, 1);
-    wr(R_CMD, CMD_SNAPSHOT | CMD_ZEROIZE, 1);
-    wr(R_INJECT, 32'h0, 1);
-    wr(R_INJECT, 32'hFFF8_0000, 1);
-    wr(R_TTI_RDATA, 1, 1);
-    wr(R_TTI_STATUS, 1, 1);
-    wr(R_TCM_STATUS1 + 8, 1, 1);
-    wr(R_DM_RESULT1 + 20, 1, 1);
-    wr(R_TCM_CNT0 + 12, 1, 1);
-    check_all_regs("after refusals");
-  endtask
+      // slot 0 drains after a switch to slot 1, and loads once its bit clears
+      st_bits[10] = 1'b1;
+      repeat (4) @(posedge pclk);
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      wr(R_CMD, CMD_KEY_LOAD, 1);
+      st_in_use = 2'b00;
+      repeat (4) @(posedge pclk);
+      rd(R_STATUS, s, err);
+      check(!err && !s[ST_TX_SLOT_DRAIN], "TX_SLOT_DRAIN set after transmit slot 0 drained");
+      wr(R_CMD, CMD_KEY_LOAD);
+      wait_idle("load of the drained transmit slot");
+      check(loads.size() == n + 3 && !loads[n+2].rx && !loads[n+2].slot,
+            "drained transmit slot 0 not loaded");
+      st_bits[10] = 1'b0;
+      st_bits[13:12] = 2'b00;
+      repeat (4) @(posedge pclk);
+    endtask
 
-  task automatic test_keys();
-    logic [255:0] key;
-    int n;
-    st_bits[10] = 1'b0;
-    st_bits[11] = 1'b1;
-    repeat (4) @(posedge pclk);
+    task test_snapshots();
+      int row;
+      logic [31:0] d;
+      bit err;
+      traffic = 1;
+      tti_ecc_traffic = 1;
+      repeat (50) @(posedge clk);
 
-    // stage, check nothing reads back, load transmit slot 1
-    for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
-    wr_cfg(R_LOAD_CTR_LO, 32'h0000_0005);
-    wr_cfg(R_LOAD_CTR_HI, 32'hA5A5_0001);
-    for (int k = 0; k < 8; k++) rd_check(R_KEY0 + 4 * k, 0, 1);
-    rd_check(R_STATUS, status_expected(0, 0, 1));
-    key = m_key;
-    n   = loads.size();
-    wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
-    m_key = 0;
-    m_key_staged = 0;
-    m_load_ctr = 0;
-    rd_check(R_STATUS, status_expected(1, 0, 1));
-    wait_idle("key load");
-    check(loads.size() == n + 1, "no key load pulse");
-    if (loads.size() == n + 1) begin
-      check(
-          !loads[n].rx && loads[n].slot && loads[n].key == key && loads[n].ctr == 64'hA5A5_0001_0000_0005,
-          "transmit key load carried the wrong key, slot or counter");
-    end
-    rd_check(R_STATUS, status_expected(0, 0, 1));
-    rd_check(R_LOAD_CTR_LO, 0);
-    rd_check(R_LOAD_CTR_HI, 0);
-    check(key_ld_key == 0 && key_ld_ctr == 0, "key still on the load bus after the load");
+      // atomic snapshot with every counter moving
+      snapshot(CMD_SNAPSHOT, zero_base, row, "snapshot");
 
-    // the staging was cleared: a receive load now carries zeros, into the active receive slot
-    wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX | CMD_SLOT1);
-    wait_idle("receive key load");
-    check(
-        loads.size() == n + 2 && loads[n+1].rx && loads[n+1].slot && loads[n+1].key == 0 &&
-          loads[n+1].ctr == 0,
-        "receive load after a load did not carry cleared staging");
+      // a read of the bank during a snapshot is refused
+      wr(R_CMD, CMD_SNAPSHOT);
+      rd(R_CNT0, d, err);
+      check(err, "bank read during a snapshot accepted");
+      wait_idle("snapshot");
 
-    // the active transmit slot is refused while it holds a key, and keeps the staging
-    wr_cfg(R_KEY0 + 12, 32'hDEAD_BEEF);
-    st_bits[13:12] = 2'b11;
-    repeat (4) @(posedge pclk);
-    wr(R_CMD, CMD_KEY_LOAD, 1);
-    st_bits[10] = 1'b1;
-    repeat (4) @(posedge pclk);
-    wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1, 1);
-    rd_check(R_STATUS, status_expected(0, 0, 1));
-    st_bits[13:12] = 2'b00;
-    repeat (4) @(posedge pclk);
+      // snapshot-and-clear, then a snapshot: the two banks add up to one running count
+      snapshot(CMD_SNAPSHOT_CLEAR, zero_base, row, "snapshot and clear");
+      for (int k = 0; k < ALL_COUNTERS; k++) base1[k] = bank[k];
+      repeat (100) @(posedge clk);
+      snapshot(CMD_SNAPSHOT, base1, row, "snapshot after clear");
+      traffic = 0;
+      tti_ecc_traffic = 0;
+      repeat (20) @(posedge clk);
+      repeat (12) @(posedge pclk);
+      clear_tcm_alarms();
+    endtask
 
-    // a busy key engine is refused for its own direction only
-    st_bits[18] = 1'b1;
-    repeat (4) @(posedge pclk);
-    wr(R_CMD, CMD_KEY_LOAD, 1);
-    st_bits[18] = 1'b0;
-    st_bits[19] = 1'b1;
-    repeat (4) @(posedge pclk);
-    wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX, 1);
-    st_bits[19] = 1'b0;
-    repeat (4) @(posedge pclk);
-    check(loads.size() == n + 2, "a refused load pulsed");
+    task pulse_event(input int k, input int gap);
+      @(negedge clk);
+      ev_alarm[k] = 1'b1;
+      @(negedge clk);
+      ev_alarm[k] = 1'b0;
+      repeat (gap - 1) @(negedge clk);
+      if (gap > 0) begin
+        ev_alarm[k] = 1'b1;
+        @(negedge clk);
+        ev_alarm[k] = 1'b0;
+      end
+    endtask
 
-    // transmit slot 0 while slot 1 is active
-    key = m_key;
-    wr(R_CMD, CMD_KEY_LOAD);
-    m_key = 0;
-    m_key_staged = 0;
-    m_load_ctr = 0;
-    // a second command while the first is in flight is refused
-    wr(R_INJECT, 32'h1, 1);
-    wait_idle("second transmit load");
-    check(loads.size() == n + 3 && !loads[n+2].rx && !loads[n+2].slot && loads[n+2].key == key,
-          "transmit load of slot 0");
+    task test_alarms();
+      logic [31:0] d;
+      bit err;
+      int delivered;
+      st_bits = 20'h1;
+      repeat (6) @(posedge pclk);
+      wr(R_ALARM, 32'hFFF_FFFF);
+      m_alarm = 0;
+      rd_check(R_ALARM, 0);
 
-    // zeroize clears the staging and pulses once
-    for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
-    wr_cfg(R_LOAD_CTR_LO, 32'h77);
-    n = zeroizes;
-    wr(R_CMD, CMD_ZEROIZE);
-    m_key = 0;
-    m_key_staged = 0;
-    m_load_ctr = 0;
-    wait_idle("zeroize");
-    check(zeroizes == n + 1, "zeroize did not pulse once");
-    rd_check(R_STATUS, status_expected(0, 0, 1));
-    rd_check(R_LOAD_CTR_LO, 0);
+      // an event sets its bit, W1C clears it, irq follows the enable
+      wr_cfg(R_IRQ_EN, 32'h1 << AL_SKEW_ERR);
+      pulse_event(0, 0);
+      repeat (12) @(posedge pclk);
+      m_alarm[AL_SKEW_ERR] = 1;
+      rd_check(R_ALARM, m_alarm);
+      check(irq == 1'b1, "irq low with an enabled alarm");
+      wr(R_ALARM, 32'h1 << AL_FAS_ERR);
+      rd_check(R_ALARM, m_alarm);
+      wr(R_ALARM, 32'h1 << AL_SKEW_ERR);
+      m_alarm[AL_SKEW_ERR] = 0;
+      rd_check(R_ALARM, m_alarm);
+      @(posedge pclk);
+      check(irq == 1'b0, "irq high after the clear");
 
-    // the active transmit slot may be loaded while it holds no key
-    n = loads.size();
-    for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, 32'h1000_0000 + k);
-    wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
-    m_key = 0;
-    m_key_staged = 0;
-    m_load_ctr = 0;
-    wait_idle("load of the empty active slot");
-    check(loads.size() == n + 1 && !loads[n].rx && loads[n].slot,
-          "empty active transmit slot not loaded");
+      // a disabled alarm raises no interrupt
+      pulse_event(9, 0);
+      repeat (12) @(posedge pclk);
+      m_alarm[19] = 1;
+      rd_check(R_ALARM, m_alarm);
+      check(irq == 1'b0, "irq from a disabled alarm");
+      wr(R_ALARM, m_alarm);
+      m_alarm   = 0;
 
-    // error insertion, all requested lines in one cycle
-    for (int b = 0; b < INJ_BITS; b++) inj_pulses[b] = 0;
-    wr(R_INJECT, 32'h5_5555);
-    wait_idle("inject");
-    wr(R_INJECT, 32'h2_AAAA);
-    wait_idle("inject");
-    for (int b = 0; b < INJ_BITS; b++)
-      check(inj_pulses[b] == 1, $sformatf("injection line %0d pulsed %0d times", b, inj_pulses[b]));
-    check(inj_last == 19'h2_AAAA, "injection lines not pulsed together");
-  endtask
+      // two events a cycle apart both arrive, so a clear between them cannot lose the second
+      delivered = deliveries[2];
+      pulse_event(2, 1);
+      repeat (40) @(posedge pclk);
+      check(deliveries[2] == delivered + 2, $sformatf(
+            "two events a cycle apart gave %0d deliveries", deliveries[2] - delivered));
+      m_alarm[AL_FAS_ERR] = 1;
+      rd_check(R_ALARM, m_alarm);
+      wr(R_ALARM, m_alarm);
+      m_alarm = 0;
 
-  // A load of the transmit slot switched away from is refused while that slot's own in-use bit
-  // is set, which STATUS shows as TX_SLOT_DRAIN. Receive loads and the active slot keep their rules.
-  task automatic test_drain();
-    logic [31:0] s;
-    bit err;
-    int n = loads.size();
-    st_bits[10] = 1'b1;
-    st_bits[13:12] = 2'b11;
-    st_in_use = 2'b11;
-    for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
-    repeat (4) @(posedge pclk);
-    rd(R_STATUS, s, err);
-    check(!err && s[ST_TX_SLOT_DRAIN], "TX_SLOT_DRAIN clear while transmit slot 0 drains");
-    rd_check(R_STATUS, status_expected(0, 0, 1));
-    wr(R_CMD, CMD_KEY_LOAD, 1);
-    wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1, 1);
-    wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX);
-    m_key = 0;
-    m_key_staged = 0;
-    m_load_ctr = 0;
-    wait_idle("receive load while transmit slot 0 drains");
-    check(loads.size() == n + 1 && loads[n].rx && !loads[n].slot, "receive load refused while a transmit slot drains");
+      // the four security delay buffer events, each on its own bit
+      for (int k = 14; k < 18; k++) begin
+        pulse_event(k, 0);
+        repeat (12) @(posedge pclk);
+        m_alarm[10+k] = 1;
+        rd_check(R_ALARM, m_alarm);
+        wr(R_ALARM, 32'h1 << (10 + k));
+        m_alarm[10+k] = 0;
+        rd_check(R_ALARM, m_alarm);
+      end
 
-    // the active slot's own bit does not drain it, so the other slot loads
-    st_bits[10] = 1'b0;
-    st_in_use = 2'b01;
-    repeat (4) @(posedge pclk);
-    rd_check(R_STATUS, status_expected(0, 0, 1));
-    wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
-    wait_idle("load of the idle transmit slot");
-    check(loads.size() == n + 2 && !loads[n+1].rx && loads[n+1].slot, "idle transmit slot 1 not loaded");
+      // a defect bit cannot be cleared while the defect lasts
+      wr_cfg(R_IRQ_EN, 32'h1 << AL_LOF);
+      st_bits[2] = 1'b1;
+      repeat (5) @(posedge pclk);
+      m_alarm[AL_LOF] = 1;
+      wr(R_ALARM, 32'h1 << AL_LOF);
+      rd_check(R_ALARM, m_alarm);
+      check(irq == 1'b1, "irq low during LOF");
+      st_bits[2] = 1'b0;
+      repeat (5) @(posedge pclk);
+      wr(R_ALARM, 32'h1 << AL_LOF);
+      m_alarm[AL_LOF] = 0;
+      rd_check(R_ALARM, m_alarm);
+      wr_cfg(R_IRQ_EN, 0);
+    endtask
 
-    // slot 0 drains after a switch to slot 1, and loads once its bit clears
-    st_bits[10] = 1'b1;
-    repeat (4) @(posedge pclk);
-    rd_check(R_STATUS, status_expected(0, 0, 1));
-    wr(R_CMD, CMD_KEY_LOAD, 1);
-    st_in_use = 2'b00;
-    repeat (4) @(posedge pclk);
-    rd(R_STATUS, s, err);
-    check(!err && !s[ST_TX_SLOT_DRAIN], "TX_SLOT_DRAIN set after transmit slot 0 drained");
-    wr(R_CMD, CMD_KEY_LOAD);
-    wait_idle("load of the drained transmit slot");
-    check(loads.size() == n + 3 && !loads[n+2].rx && !loads[n+2].slot, "drained transmit slot 0 not loaded");
-    st_bits[10] = 1'b0;
-    st_bits[13:12] = 2'b00;
-    repeat (4) @(posedge pclk);
-  endtask
+    task test_dp_reset();
+      int row;
+      logic [31:0] d;
+      bit err;
+      int n;
+      // datapath reset in mid-traffic with a key load in flight
+      alarm_quiet = 1;
+      wr_cfg(R_CTRL, 32'h0000_0169);
+      wr_cfg(R_RX_AID, 32'h5EED_0001);
+      wait_idle("before datapath reset");
+      model_handoff();
+      wr_cfg(R_IRQ_EN, 32'h1 << AL_VERD_LOST);
+      pulse_event(8, 0);
+      repeat (12) @(posedge pclk);
+      m_alarm[AL_VERD_LOST] = 1;
+      st_bits[10] = 1'b0;
+      repeat (4) @(posedge pclk);
+      traffic = 1;
+      repeat (30) @(posedge clk);
+      for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
+      n = loads.size();
+      wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      @(negedge clk);
+      rst_n_ext = 1'b0;
+      repeat (3) @(posedge pclk);
+      model_dp_reset();
+      check_cfg("during datapath reset");
+      check(!key_ld_tx && !key_ld_rx && !zeroize && inj == 0,
+            "command pulse during datapath reset");
+      rd_check(R_STATUS, status_expected(0, 1, 0));
+      rd_check(R_CNT0, 0, 1);
+      wr(R_CMD, CMD_SNAPSHOT, 1);
+      rd_check(R_ALARM, m_alarm);
+      check(irq == 1'b1, "irq lost in datapath reset");
+      check(loads.size() == n, "key load completed although the datapath was reset");
+      repeat (6) @(posedge pclk);
 
-  task automatic test_snapshots();
-    int row;
-    logic [31:0] d;
-    bit err;
-    traffic = 1;
-    tti_ecc_traffic = 1;
-    repeat (50) @(posedge clk);
+      // first access after the release: registers kept, commands refused until DP_READY
+      @(posedge pclk);
+      #0.05;
+      rst_n_ext = 1'b1;
+      wr(R_CMD, CMD_SNAPSHOT, 1);
+      check_all_regs("after datapath reset");
+      wait_idle("after datapath reset");
+      model_handoff();
+      check_cfg("handoff after datapath reset");
+      check(loads.size() == n, "aborted key load came out after the reset");
 
-    // atomic snapshot with every counter moving
-    snapshot(CMD_SNAPSHOT, zero_base, row, "snapshot");
+      // counters restarted from zero at the reset
+      snapshot(CMD_SNAPSHOT, zero_base, row, "snapshot after datapath reset");
+      traffic = 0;
+      wr_cfg(R_IRQ_EN, 0);
+      wr(R_ALARM, 32'hFFF_FFFF);
+      m_alarm = 0;
+    endtask
 
-    // a read of the bank during a snapshot is refused
-    wr(R_CMD, CMD_SNAPSHOT);
-    rd(R_CNT0, d, err);
-    check(err, "bank read during a snapshot accepted");
-    wait_idle("snapshot");
+    task test_mg_reset();
+      int row;
+      longint unsigned base[ALL_COUNTERS];
+      logic [31:0] d;
+      bit err;
+      // management reset in mid-traffic: counters run on, configuration stays in the datapath
+      wr_cfg(R_CTRL, 32'h0000_0013);
+      wr_cfg(R_TX_AID, 32'hABCD_0123);
+      wr_cfg(R_IRQ_EN, 32'h1 << AL_SKEW_ERR);
+      wait_idle("before management reset");
+      model_handoff();
+      pulse_event(0, 0);
+      repeat (12) @(posedge pclk);
+      m_alarm[AL_SKEW_ERR] = 1;
+      check(irq == 1'b1, "irq low before management reset");
+      traffic = 1;
+      snapshot(CMD_SNAPSHOT_CLEAR, zero_base, row, "clear before management reset");
+      for (int k = 0; k < ALL_COUNTERS; k++) base[k] = bank[k];
+      #3.1;
+      presetn_ext = 1'b0;
+      repeat (4) @(posedge pclk);
+      check(irq == 1'b0, "irq high in management reset");
+      rd(R_CTRL, d, err);
+      check(err && d == 0, "access accepted in management reset");
+      check_cfg("during management reset");
+      repeat (4) @(posedge clk);
+      model_mg_reset();
+      test_first_access_after_mg_reset("management reset", 0);
+      check_all_regs("after management reset");
+      check_cfg("after management reset");
 
-    // snapshot-and-clear, then a snapshot: the two banks add up to one running count
-    snapshot(CMD_SNAPSHOT_CLEAR, zero_base, row, "snapshot and clear");
-    for (int k = 0; k < ALL_COUNTERS; k++) base1[k] = bank[k];
-    repeat (100) @(posedge clk);
-    snapshot(CMD_SNAPSHOT, base1, row, "snapshot after clear");
-    traffic = 0;
-    tti_ecc_traffic = 0;
-    repeat (20) @(posedge clk);
-    repeat (12) @(posedge pclk);
-    clear_tcm_alarms();
-  endtask
+      // the counters were not cleared: the bank continues the running count
+      snapshot(CMD_SNAPSHOT, base, row, "snapshot across management reset");
+      traffic = 0;
 
+      // the first configuration write hands over the whole set
+      wr_cfg(R_RX_AID, 32'h0F0F_0F0F);
+      wait_idle("first write after management reset");
+      model_handoff();
+      check_cfg("first write after management reset");
+    endtask
+
+    // a datapath reset at a sweep of delays after a key load
+    task test_dp_reset_in_flight();
+      int carried = 0;
+      int dropped = 0;
+      alarm_quiet = 1;
+      for (int delay = 0; delay < 16; delay++) begin
+        logic [255:0] key;
+        int n;
+        for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
+        wr_cfg(R_LOAD_CTR_LO, delay);
+        wait_idle("before the datapath reset sweep");
+        key = m_key;
+        n   = loads.size();
+        wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX);
+        m_key = 0;
+        m_key_staged = 0;
+        m_load_ctr = 0;
+        repeat (delay) @(posedge clk);
+        #0.3;
+        rst_n_ext = 1'b0;
+        repeat (4) @(posedge pclk);
+        model_dp_reset();
+        check_cfg("in the datapath reset sweep");
+        @(posedge pclk);
+        #0.05;
+        rst_n_ext = 1'b1;
+        wait_idle("after the datapath reset sweep");
+        model_handoff();
+        check_cfg("after the datapath reset sweep");
+        rd_check(R_STATUS, status_expected(0, 0, 1));
+        check(loads.size() == n || loads.size() == n + 1, $sformatf(
+              "delay %0d: %0d key loads", delay, loads.size() - n));
+        if (loads.size() == n + 1) begin
+          carried++;
+          check(loads[n].rx && !loads[n].slot && loads[n].key == key && loads[n].ctr == 64'(delay),
+                $sformatf("delay %0d: receive key load cut by the datapath reset", delay));
+        end else begin
+          dropped++;
+        end
+      end
+      $display("datapath reset sweep: %0d loads carried out, %0d dropped", carried, dropped);
+      check(carried > 0 && dropped > 0, $sformatf(
+            "reset sweep carried %0d loads and dropped %0d", carried, dropped));
+      alarm_quiet = 0;
+    endtask
+
+    // The datapath hold after a datapath reset, alone or with a management reset that ends later.
+    // The first access starts right after the release, or one pclk cycle later so that it completes
+    // on the edge after DP_READY sets, while the datapath is still held.
+    task test_dp_hold(input bit with_mg_reset, input bit late_access);
+      int clk_cycles = 0;
+      int pclk_edges = 0;
+      int edges_held = 0;
+      int held_accesses = 0;
+      bit released = 0;
+      logic [31:0] d;
+      bit err;
+
+      // a set that differs from the reset values in every field the top-level test uses
+      alarm_quiet = 1;
+      wr_cfg(R_CTRL, 32'h0000_0125);
+      wr_cfg(R_LOF_THR, 32'h0003_0005);
+      wr_cfg(R_LOM_THR, 32'h0004_0006);
+      wait_idle("before the held reset");
+      model_handoff();
+      check_cfg("before the held reset");
+      check(dp_hold === 1'b0, "datapath held in normal operation");
+
+      @(negedge clk);
+      #0.3;
+      rst_n_ext = 1'b0;
+      if (with_mg_reset) presetn_ext = 1'b0;
+      #0.1;
+      check(dp_hold === 1'b1, "no hold as the datapath reset asserts");
+      repeat (6) @(posedge pclk);
+      model_dp_reset();
+      check_cfg("during the held reset");
+      // A release early in the pclk cycle puts DP_READY on edge 2 and the end of the hold after edge 3.
+      @(posedge pclk);
+      #(late_access ? 0.05 : 0.1 * $urandom_range(1, 99));
+      rst_n_ext = 1'b1;
+      if (with_mg_reset) begin
+        // the datapath stays held for as long as the registers are in reset
+        repeat (8) @(posedge pclk);
+        check(dp_hold === 1'b1, "hold ended while the management side was in reset");
+        model_mg_reset();
+        alarm_quiet = 1;
+        release_mg_reset();
+      end
+      model_handoff();
+
+      fork
+        // clk side: reset values during the hold, the written set from its first free cycle
+        begin
+          while (!released) begin
+            @(negedge clk);
+            clk_cycles++;
+            if (dp_hold) begin
+              if (!with_mg_reset) check(cfg_lof_set == 16'h0A08, "hold without the reset values");
+            end else begin
+              released   = 1;
+              edges_held = pclk_edges;
+              check_cfg("first cycle after the hold");
+            end
+            check(clk_cycles < 100, "hold never ended");
+            if (clk_cycles >= 100) released = 1;
+          end
+        end
+        begin
+          while (!released) begin
+            @(posedge pclk);
+            pclk_edges++;
+          end
+        end
+
+        // APB side: every access that completes while the datapath is held sees CFG_BUSY
+        begin
+          if (late_access) begin
+            @(posedge pclk);
+            apb(1'b1, R_CMD, CMD_SNAPSHOT, 4'hF, d, err);
+            check(dp_hold === 1'b1, "the access on pclk edge 3 completed after the hold");
+            check(!err, "command refused on the edge after DP_READY set");
+            held_accesses++;
+          end
+          while (dp_hold) begin
+            rd(R_STATUS, d, err);
+            if (!dp_hold) break;
+            held_accesses++;
+            if (with_mg_reset && err) begin
+              check(d == 0, "read data with pslverr in the management reset");
+            end else begin
+              check(!err && d[ST_CFG_BUSY], $sformatf("STATUS %08x during the hold", d));
+              check(d == status_expected(d[ST_CMD_BUSY], 1, d[ST_DP_READY]), $sformatf(
+                    "STATUS %08x during the hold", d));
+            end
+          end
+        end
+      join
+
+      $display(
+          "datapath hold%s: ends %0d clk cycles after the release, after pclk edge %0d, %0d accesses completed in it",
+          with_mg_reset ? " after both resets" : "", clk_cycles, edges_held, held_accesses);
+
+      if (!with_mg_reset) begin
+        hold_min = clk_cycles < hold_min ? clk_cycles : hold_min;
+        hold_max = clk_cycles > hold_max ? clk_cycles : hold_max;
+        hold_count++;
+      end
+
+      // the handoff leaves on the edge after DP_READY sets and lands before the next one
+      if (with_mg_reset)
+        check(edges_held == 5, $sformatf("hold ended after pclk edge %0d of presetn", edges_held));
+      else
+        check(edges_held == 3 || edges_held == 4, $sformatf(
+              "hold ended after pclk edge %0d of rst_n", edges_held));
+      check(held_accesses > 0, "no access completed during the hold");
+      wait_idle("after the hold");
+      check_cfg("after the hold");
+      check(dp_hold === 1'b0, "held after the handoff");
+      alarm_quiet = 0;
+    endtask
+
+    // a management reset at a sweep of delays after a key load and a configuration write
+    task test_mg_reset_in_flight();
+      int carried = 0;
+      int dropped = 0;
+      alarm_quiet = 1;
+      st_bits[10] = 1'b0;
+      repeat (4) @(posedge pclk);
+      for (int delay = 0; delay < 16; delay++) begin
+        logic [255:0] key;
+        logic [ 31:0] old_aid;
+        logic [ 31:0] new_aid;
+        logic [31:0] sent_ctrl, sent_lof, sent_lom, sent_mismatch, sent_rx_aid;
+        int n;
+        for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
+        wr_cfg(R_LOAD_CTR_LO, delay);
+        wr_cfg(R_LOAD_CTR_HI, 32'hC0DE_0000);
+        wait_idle("before the reset sweep");
+        key = m_key;
+        old_aid = cfg_tx_aid;
+        new_aid = $urandom();
+        n = loads.size();
+        wr_cfg(R_TX_AID, new_aid);
+        sent_ctrl = m_ctrl;
+        sent_lof = m_lof;
+        sent_lom = m_lom;
+        sent_mismatch = m_mismatch;
+        sent_rx_aid = m_rx_aid;
+        wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
+        repeat (delay) @(posedge clk);
+        #0.3;
+        presetn_ext = 1'b0;
+        repeat (4) @(posedge pclk);
+        release_mg_reset();
+        model_mg_reset();
+        wait_idle("after the reset sweep");
+
+        // the load came out once with what was written, or not at all
+        check(loads.size() == n || loads.size() == n + 1, $sformatf(
+              "delay %0d: %0d key loads", delay, loads.size() - n));
+        if (loads.size() == n + 1) begin
+          carried++;
+          check(
+              !loads[n].rx && loads[n].slot && loads[n].key == key &&
+                    loads[n].ctr == {32'hC0DE_0000, 32'(delay)},
+              $sformatf("delay %0d: key load cut by the management reset", delay));
+        end else begin
+          dropped++;
+        end
+
+        // the datapath kept a whole configuration, old or new
+        check(cfg_tx_aid == old_aid || cfg_tx_aid == new_aid, $sformatf(
+              "delay %0d: datapath AID %08x is neither old nor new", delay, cfg_tx_aid));
+        if (cfg_tx_aid == new_aid) begin
+          d_ctrl = sent_ctrl;
+          d_lof = sent_lof;
+          d_lom = sent_lom;
+          d_mismatch = sent_mismatch;
+          d_tx_aid = new_aid;
+          d_rx_aid = sent_rx_aid;
+        end
+        check_cfg("after the reset sweep");
+      end
+      $display("management reset sweep: %0d loads carried out, %0d dropped", carried, dropped);
+      check(carried > 0 && dropped > 0, $sformatf(
+            "reset sweep carried %0d loads and dropped %0d", carried, dropped));
+      alarm_quiet = 0;
+    endtask
+  endclass
+
+  mgt_sequences sequences = new();
+
+  // The coverage build refuses the force below inside a class method (BLKANDNBLK on count_q),
+  // so this test stays a module task.
   task automatic test_saturation();
     int row;
     longint unsigned base[ALL_COUNTERS];
@@ -1520,432 +1970,12 @@ module tb_mgt;
     repeat (40) @(posedge clk);
     traffic = 0;
     repeat (10) @(posedge clk);
-    wr(R_CMD, CMD_SNAPSHOT);
-    wait_idle("saturation");
-    rd_check(R_CNT0, 32'hFFFF_FFFF);
-    wr(R_CMD, CMD_SNAPSHOT_CLEAR);
-    wait_idle("clear after saturation");
+    sequences.wr(R_CMD, CMD_SNAPSHOT);
+    sequences.wait_idle("saturation");
+    sequences.rd_check(R_CNT0, 32'hFFFF_FFFF);
+    sequences.wr(R_CMD, CMD_SNAPSHOT_CLEAR);
+    sequences.wait_idle("clear after saturation");
     for (int k = 0; k < ALL_COUNTERS; k++) cum[k] = 0;
-  endtask
-
-  task automatic pulse_event(input int k, input int gap);
-    @(negedge clk);
-    ev_alarm[k] = 1'b1;
-    @(negedge clk);
-    ev_alarm[k] = 1'b0;
-    repeat (gap - 1) @(negedge clk);
-    if (gap > 0) begin
-      ev_alarm[k] = 1'b1;
-      @(negedge clk);
-      ev_alarm[k] = 1'b0;
-    end
-  endtask
-
-  task automatic test_alarms();
-    logic [31:0] d;
-    bit err;
-    int delivered;
-    st_bits = 20'h1;
-    repeat (6) @(posedge pclk);
-    wr(R_ALARM, 32'hFFF_FFFF);
-    m_alarm = 0;
-    rd_check(R_ALARM, 0);
-
-    // an event sets its bit, W1C clears it, irq follows the enable
-    wr_cfg(R_IRQ_EN, 32'h1 << AL_SKEW_ERR);
-    pulse_event(0, 0);
-    repeat (12) @(posedge pclk);
-    m_alarm[AL_SKEW_ERR] = 1;
-    rd_check(R_ALARM, m_alarm);
-    check(irq == 1'b1, "irq low with an enabled alarm");
-    wr(R_ALARM, 32'h1 << AL_FAS_ERR);
-    rd_check(R_ALARM, m_alarm);
-    wr(R_ALARM, 32'h1 << AL_SKEW_ERR);
-    m_alarm[AL_SKEW_ERR] = 0;
-    rd_check(R_ALARM, m_alarm);
-    @(posedge pclk);
-    check(irq == 1'b0, "irq high after the clear");
-
-    // a disabled alarm raises no interrupt
-    pulse_event(9, 0);
-    repeat (12) @(posedge pclk);
-    m_alarm[19] = 1;
-    rd_check(R_ALARM, m_alarm);
-    check(irq == 1'b0, "irq from a disabled alarm");
-    wr(R_ALARM, m_alarm);
-    m_alarm   = 0;
-
-    // two events a cycle apart both arrive, so a clear between them cannot lose the second
-    delivered = deliveries[2];
-    pulse_event(2, 1);
-    repeat (40) @(posedge pclk);
-    check(deliveries[2] == delivered + 2, $sformatf(
-          "two events a cycle apart gave %0d deliveries", deliveries[2] - delivered));
-    m_alarm[AL_FAS_ERR] = 1;
-    rd_check(R_ALARM, m_alarm);
-    wr(R_ALARM, m_alarm);
-    m_alarm = 0;
-
-    // the four security delay buffer events, each on its own bit
-    for (int k = 14; k < 18; k++) begin
-      pulse_event(k, 0);
-      repeat (12) @(posedge pclk);
-      m_alarm[10+k] = 1;
-      rd_check(R_ALARM, m_alarm);
-      wr(R_ALARM, 32'h1 << (10 + k));
-      m_alarm[10+k] = 0;
-      rd_check(R_ALARM, m_alarm);
-    end
-
-    // a defect bit cannot be cleared while the defect lasts
-    wr_cfg(R_IRQ_EN, 32'h1 << AL_LOF);
-    st_bits[2] = 1'b1;
-    repeat (5) @(posedge pclk);
-    m_alarm[AL_LOF] = 1;
-    wr(R_ALARM, 32'h1 << AL_LOF);
-    rd_check(R_ALARM, m_alarm);
-    check(irq == 1'b1, "irq low during LOF");
-    st_bits[2] = 1'b0;
-    repeat (5) @(posedge pclk);
-    wr(R_ALARM, 32'h1 << AL_LOF);
-    m_alarm[AL_LOF] = 0;
-    rd_check(R_ALARM, m_alarm);
-    wr_cfg(R_IRQ_EN, 0);
-  endtask
-
-  task automatic test_dp_reset();
-    int row;
-    logic [31:0] d;
-    bit err;
-    int n;
-    // datapath reset in mid-traffic with a key load in flight
-    alarm_quiet = 1;
-    wr_cfg(R_CTRL, 32'h0000_0169);
-    wr_cfg(R_RX_AID, 32'h5EED_0001);
-    wait_idle("before datapath reset");
-    model_handoff();
-    wr_cfg(R_IRQ_EN, 32'h1 << AL_VERD_LOST);
-    pulse_event(8, 0);
-    repeat (12) @(posedge pclk);
-    m_alarm[AL_VERD_LOST] = 1;
-    st_bits[10] = 1'b0;
-    repeat (4) @(posedge pclk);
-    traffic = 1;
-    repeat (30) @(posedge clk);
-    for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
-    n = loads.size();
-    wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
-    m_key = 0;
-    m_key_staged = 0;
-    m_load_ctr = 0;
-    @(negedge clk);
-    rst_n_ext = 1'b0;
-    repeat (3) @(posedge pclk);
-    model_dp_reset();
-    check_cfg("during datapath reset");
-    check(!key_ld_tx && !key_ld_rx && !zeroize && inj == 0, "command pulse during datapath reset");
-    rd_check(R_STATUS, status_expected(0, 1, 0));
-    rd_check(R_CNT0, 0, 1);
-    wr(R_CMD, CMD_SNAPSHOT, 1);
-    rd_check(R_ALARM, m_alarm);
-    check(irq == 1'b1, "irq lost in datapath reset");
-    check(loads.size() == n, "key load completed although the datapath was reset");
-    repeat (6) @(posedge pclk);
-
-    // first access after the release: registers kept, commands refused until DP_READY
-    @(posedge pclk);
-    #0.05;
-    rst_n_ext = 1'b1;
-    wr(R_CMD, CMD_SNAPSHOT, 1);
-    check_all_regs("after datapath reset");
-    wait_idle("after datapath reset");
-    model_handoff();
-    check_cfg("handoff after datapath reset");
-    check(loads.size() == n, "aborted key load came out after the reset");
-
-    // counters restarted from zero at the reset
-    snapshot(CMD_SNAPSHOT, zero_base, row, "snapshot after datapath reset");
-    traffic = 0;
-    wr_cfg(R_IRQ_EN, 0);
-    wr(R_ALARM, 32'hFFF_FFFF);
-    m_alarm = 0;
-  endtask
-
-  task automatic test_mg_reset();
-    int row;
-    longint unsigned base[ALL_COUNTERS];
-    logic [31:0] d;
-    bit err;
-    // management reset in mid-traffic: counters run on, configuration stays in the datapath
-    wr_cfg(R_CTRL, 32'h0000_0013);
-    wr_cfg(R_TX_AID, 32'hABCD_0123);
-    wr_cfg(R_IRQ_EN, 32'h1 << AL_SKEW_ERR);
-    wait_idle("before management reset");
-    model_handoff();
-    pulse_event(0, 0);
-    repeat (12) @(posedge pclk);
-    m_alarm[AL_SKEW_ERR] = 1;
-    check(irq == 1'b1, "irq low before management reset");
-    traffic = 1;
-    snapshot(CMD_SNAPSHOT_CLEAR, zero_base, row, "clear before management reset");
-    for (int k = 0; k < ALL_COUNTERS; k++) base[k] = bank[k];
-    #3.1;
-    presetn_ext = 1'b0;
-    repeat (4) @(posedge pclk);
-    check(irq == 1'b0, "irq high in management reset");
-    rd(R_CTRL, d, err);
-    check(err && d == 0, "access accepted in management reset");
-    check_cfg("during management reset");
-    repeat (4) @(posedge clk);
-    model_mg_reset();
-    test_first_access_after_mg_reset("management reset", 0);
-    check_all_regs("after management reset");
-    check_cfg("after management reset");
-
-    // the counters were not cleared: the bank continues the running count
-    snapshot(CMD_SNAPSHOT, base, row, "snapshot across management reset");
-    traffic = 0;
-
-    // the first configuration write hands over the whole set
-    wr_cfg(R_RX_AID, 32'h0F0F_0F0F);
-    wait_idle("first write after management reset");
-    model_handoff();
-    check_cfg("first write after management reset");
-  endtask
-
-  // a datapath reset at a sweep of delays after a key load
-  task automatic test_dp_reset_in_flight();
-    int carried = 0;
-    int dropped = 0;
-    alarm_quiet = 1;
-    for (int delay = 0; delay < 16; delay++) begin
-      logic [255:0] key;
-      int n;
-      for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
-      wr_cfg(R_LOAD_CTR_LO, delay);
-      wait_idle("before the datapath reset sweep");
-      key = m_key;
-      n   = loads.size();
-      wr(R_CMD, CMD_KEY_LOAD | CMD_DIR_RX);
-      m_key = 0;
-      m_key_staged = 0;
-      m_load_ctr = 0;
-      repeat (delay) @(posedge clk);
-      #0.3;
-      rst_n_ext = 1'b0;
-      repeat (4) @(posedge pclk);
-      model_dp_reset();
-      check_cfg("in the datapath reset sweep");
-      @(posedge pclk);
-      #0.05;
-      rst_n_ext = 1'b1;
-      wait_idle("after the datapath reset sweep");
-      model_handoff();
-      check_cfg("after the datapath reset sweep");
-      rd_check(R_STATUS, status_expected(0, 0, 1));
-      check(loads.size() == n || loads.size() == n + 1, $sformatf(
-            "delay %0d: %0d key loads", delay, loads.size() - n));
-      if (loads.size() == n + 1) begin
-        carried++;
-        check(loads[n].rx && !loads[n].slot && loads[n].key == key && loads[n].ctr == 64'(delay),
-              $sformatf("delay %0d: receive key load cut by the datapath reset", delay));
-      end else begin
-        dropped++;
-      end
-    end
-    $display("datapath reset sweep: %0d loads carried out, %0d dropped", carried, dropped);
-    check(carried > 0 && dropped > 0, $sformatf(
-          "reset sweep carried %0d loads and dropped %0d", carried, dropped));
-    alarm_quiet = 0;
-  endtask
-
-  // shortest and longest hold after rst_n alone
-  int hold_min = 1000;
-  int hold_max = 0;
-  int hold_count = 0;
-
-  // The datapath hold after a datapath reset, alone or with a management reset that ends later.
-  // The first access starts right after the release, or one pclk cycle later so that it completes
-  // on the edge after DP_READY sets, while the datapath is still held.
-  task automatic test_dp_hold(input bit with_mg_reset, input bit late_access);
-    int clk_cycles = 0;
-    int pclk_edges = 0;
-    int edges_held = 0;
-    int held_accesses = 0;
-    bit released = 0;
-    logic [31:0] d;
-    bit err;
-
-    // a set that differs from the reset values in every field the top-level test uses
-    alarm_quiet = 1;
-    wr_cfg(R_CTRL, 32'h0000_0125);
-    wr_cfg(R_LOF_THR, 32'h0003_0005);
-    wr_cfg(R_LOM_THR, 32'h0004_0006);
-    wait_idle("before the held reset");
-    model_handoff();
-    check_cfg("before the held reset");
-    check(dp_hold === 1'b0, "datapath held in normal operation");
-
-    @(negedge clk);
-    #0.3;
-    rst_n_ext = 1'b0;
-    if (with_mg_reset) presetn_ext = 1'b0;
-    #0.1;
-    check(dp_hold === 1'b1, "no hold as the datapath reset asserts");
-    repeat (6) @(posedge pclk);
-    model_dp_reset();
-    check_cfg("during the held reset");
-    // A release early in the pclk cycle puts DP_READY on edge 2 and the end of the hold after edge 3.
-    @(posedge pclk);
-    #(late_access ? 0.05 : 0.1 * $urandom_range(1, 99));
-    rst_n_ext = 1'b1;
-    if (with_mg_reset) begin
-      // the datapath stays held for as long as the registers are in reset
-      repeat (8) @(posedge pclk);
-      check(dp_hold === 1'b1, "hold ended while the management side was in reset");
-      model_mg_reset();
-      alarm_quiet = 1;
-      release_mg_reset();
-    end
-    model_handoff();
-
-    fork
-      // clk side: reset values during the hold, the written set from its first free cycle
-      begin
-        while (!released) begin
-          @(negedge clk);
-          clk_cycles++;
-          if (dp_hold) begin
-            if (!with_mg_reset) check(cfg_lof_set == 16'h0A08, "hold without the reset values");
-          end else begin
-            released   = 1;
-            edges_held = pclk_edges;
-            check_cfg("first cycle after the hold");
-          end
-          check(clk_cycles < 100, "hold never ended");
-          if (clk_cycles >= 100) released = 1;
-        end
-      end
-      begin
-        while (!released) begin
-          @(posedge pclk);
-          pclk_edges++;
-        end
-      end
-
-      // APB side: every access that completes while the datapath is held sees CFG_BUSY
-      begin
-        if (late_access) begin
-          @(posedge pclk);
-          apb(1'b1, R_CMD, CMD_SNAPSHOT, 4'hF, d, err);
-          check(dp_hold === 1'b1, "the access on pclk edge 3 completed after the hold");
-          check(!err, "command refused on the edge after DP_READY set");
-          held_accesses++;
-        end
-        while (dp_hold) begin
-          rd(R_STATUS, d, err);
-          if (!dp_hold) break;
-          held_accesses++;
-          if (with_mg_reset && err) begin
-            check(d == 0, "read data with pslverr in the management reset");
-          end else begin
-            check(!err && d[ST_CFG_BUSY], $sformatf("STATUS %08x during the hold", d));
-            check(d == status_expected(d[ST_CMD_BUSY], 1, d[ST_DP_READY]), $sformatf(
-                  "STATUS %08x during the hold", d));
-          end
-        end
-      end
-    join
-
-    $display(
-        "datapath hold%s: ends %0d clk cycles after the release, after pclk edge %0d, %0d accesses completed in it",
-        with_mg_reset ? " after both resets" : "", clk_cycles, edges_held, held_accesses);
-
-    if (!with_mg_reset) begin
-      hold_min = clk_cycles < hold_min ? clk_cycles : hold_min;
-      hold_max = clk_cycles > hold_max ? clk_cycles : hold_max;
-      hold_count++;
-    end
-
-    // the handoff leaves on the edge after DP_READY sets and lands before the next one
-    if (with_mg_reset)
-      check(edges_held == 5, $sformatf("hold ended after pclk edge %0d of presetn", edges_held));
-    else
-      check(edges_held == 3 || edges_held == 4, $sformatf(
-            "hold ended after pclk edge %0d of rst_n", edges_held));
-    check(held_accesses > 0, "no access completed during the hold");
-    wait_idle("after the hold");
-    check_cfg("after the hold");
-    check(dp_hold === 1'b0, "held after the handoff");
-    alarm_quiet = 0;
-  endtask
-
-  // a management reset at a sweep of delays after a key load and a configuration write
-  task automatic test_mg_reset_in_flight();
-    int carried = 0;
-    int dropped = 0;
-    alarm_quiet = 1;
-    st_bits[10] = 1'b0;
-    repeat (4) @(posedge pclk);
-    for (int delay = 0; delay < 16; delay++) begin
-      logic [255:0] key;
-      logic [ 31:0] old_aid;
-      logic [ 31:0] new_aid;
-      logic [31:0] sent_ctrl, sent_lof, sent_lom, sent_mismatch, sent_rx_aid;
-      int n;
-      for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
-      wr_cfg(R_LOAD_CTR_LO, delay);
-      wr_cfg(R_LOAD_CTR_HI, 32'hC0DE_0000);
-      wait_idle("before the reset sweep");
-      key = m_key;
-      old_aid = cfg_tx_aid;
-      new_aid = $urandom();
-      n = loads.size();
-      wr_cfg(R_TX_AID, new_aid);
-      sent_ctrl = m_ctrl;
-      sent_lof = m_lof;
-      sent_lom = m_lom;
-      sent_mismatch = m_mismatch;
-      sent_rx_aid = m_rx_aid;
-      wr(R_CMD, CMD_KEY_LOAD | CMD_SLOT1);
-      repeat (delay) @(posedge clk);
-      #0.3;
-      presetn_ext = 1'b0;
-      repeat (4) @(posedge pclk);
-      release_mg_reset();
-      model_mg_reset();
-      wait_idle("after the reset sweep");
-
-      // the load came out once with what was written, or not at all
-      check(loads.size() == n || loads.size() == n + 1, $sformatf(
-            "delay %0d: %0d key loads", delay, loads.size() - n));
-      if (loads.size() == n + 1) begin
-        carried++;
-        check(
-            !loads[n].rx && loads[n].slot && loads[n].key == key &&
-                  loads[n].ctr == {32'hC0DE_0000, 32'(delay)},
-            $sformatf("delay %0d: key load cut by the management reset", delay));
-      end else begin
-        dropped++;
-      end
-
-      // the datapath kept a whole configuration, old or new
-      check(cfg_tx_aid == old_aid || cfg_tx_aid == new_aid, $sformatf(
-            "delay %0d: datapath AID %08x is neither old nor new", delay, cfg_tx_aid));
-      if (cfg_tx_aid == new_aid) begin
-        d_ctrl = sent_ctrl;
-        d_lof = sent_lof;
-        d_lom = sent_lom;
-        d_mismatch = sent_mismatch;
-        d_tx_aid = new_aid;
-        d_rx_aid = sent_rx_aid;
-      end
-      check_cfg("after the reset sweep");
-    end
-    $display("management reset sweep: %0d loads carried out, %0d dropped", carried, dropped);
-    check(carried > 0 && dropped > 0, $sformatf(
-          "reset sweep carried %0d loads and dropped %0d", carried, dropped));
-    alarm_quiet = 0;
   endtask
 
   initial begin
@@ -1959,27 +1989,27 @@ module tb_mgt;
     repeat (4) @(posedge pclk);
     rst_n_ext = 1'b1;
     repeat (2) @(posedge pclk);
-    test_first_access_after_mg_reset("power-up", 1);
-    wait_idle("power-up");
+    sequences.test_first_access_after_mg_reset("power-up", 1);
+    sequences.wait_idle("power-up");
     check_cfg("power-up");
 
-    test_registers();
-    test_keys();
-    test_drain();
-    test_window();
-    test_dm_start();
-    test_tcm_status();
-    test_tcm_alarms();
-    test_snapshots();
+    sequences.test_registers();
+    sequences.test_keys();
+    sequences.test_drain();
+    sequences.test_window();
+    sequences.test_dm_start();
+    sequences.test_tcm_status();
+    sequences.test_tcm_alarms();
+    sequences.test_snapshots();
     test_saturation();
-    test_alarms();
-    test_dp_reset();
-    test_mg_reset();
-    test_mg_reset_in_flight();
-    test_dp_reset_in_flight();
-    for (int pass = 0; pass < 16; pass++) test_dp_hold(0, 0);
-    test_dp_hold(0, 1);
-    test_dp_hold(1, 0);
+    sequences.test_alarms();
+    sequences.test_dp_reset();
+    sequences.test_mg_reset();
+    sequences.test_mg_reset_in_flight();
+    sequences.test_dp_reset_in_flight();
+    for (int pass = 0; pass < 16; pass++) sequences.test_dp_hold(0, 0);
+    sequences.test_dp_hold(0, 1);
+    sequences.test_dp_hold(1, 0);
     $display("datapath hold after rst_n alone: %0d to %0d clk cycles over %0d releases", hold_min,
              hold_max, hold_count);
 
