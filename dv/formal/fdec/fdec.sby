@@ -16,7 +16,9 @@ read_slang -I. kd_secded_enc.v kd_secded_dec.v kd_ram_1r1w.v kd_fv_fdec_synd.sv 
 prep -top kd_fv_fdec
 flatten
 opt -full
-techmap
+# Only the selects and parallel muxes go to gates, where setundef frees their undefined bits.
+# Mapping the whole design cost more than the proof itself.
+techmap -map +/techmap.v t:$shiftx t:$pmux
 opt -fast
 setundef -anyseq
 

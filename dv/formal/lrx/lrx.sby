@@ -31,7 +31,9 @@ flatten
 setundef -undriven -anyconst w:lane_q w:pos_q w:*.other_q w:*.watch w:*.u_lane.lane_id w:*.u_lane.offset w:*.u_lane.offset_addr w:*.u_lock.read_offset
 setundef -undriven -anyseq
 opt -full
-techmap
+# Only the selects and parallel muxes go to gates, where setundef frees their undefined bits.
+# Mapping the whole design cost more than the proof itself.
+techmap -map +/techmap.v t:$shiftx t:$pmux
 opt -fast
 setundef -anyseq
 

@@ -21,7 +21,9 @@ flatten
 setundef -undriven -anyconst w:addr_q w:*.watch
 setundef -undriven -anyseq
 opt -full
-techmap
+# Only the selects and parallel muxes go to gates, where setundef frees their undefined bits.
+# Mapping the whole design cost more than the proof itself.
+techmap -map +/techmap.v t:$shiftx t:$pmux
 opt -fast
 setundef -anyseq
 
