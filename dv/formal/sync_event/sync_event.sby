@@ -13,8 +13,9 @@ cover: depth 40
 multiclock on
 
 [engines]
-prove: abc pdr
-resets: abc pdr
+# A sequential sweep before PDR merges registers that stay equal from reset, which shortens the search.
+prove: abc scorr; pdr
+resets: abc scorr; pdr
 short_reset: abc pdr
 cover: smtbmc yices
 
