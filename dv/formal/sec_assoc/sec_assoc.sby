@@ -9,7 +9,9 @@ cover: mode cover
 cover: depth 80
 
 [engines]
-smtbmc yices
+# Bitwuzla closes the induction faster, but yices finds the 43-step covers several times sooner.
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -I. kd_sec_rx_assoc.v kd_fv_sec_assoc.sv --top kd_fv_sec_assoc
