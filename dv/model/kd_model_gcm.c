@@ -114,23 +114,47 @@ void kd_gcm_smf(const uint8_t key[32], uint32_t aid, uint64_t ctr,
 }
 
 /* GF(2^128) product in GCM bit order */
+static uint64_t load_be64(const uint8_t *p)
+{
+    uint64_t w = 0;
+    for (int i = 0; i < 8; i++)
+        w = (w << 8) | p[i];
+    return w;
+}
+
+static void store_be64(uint64_t w, uint8_t *p)
+{
+    for (int i = 0; i < 8; i++)
+        p[i] = (uint8_t)(w >> (56 - 8 * i));
+}
+
+/*
+ * Bit-serial as in the GCM specification, on two 64-bit halves (hi holds
+ * bytes 0 to 7). A whole SMF costs over 15,000 products, which dominated the
+ * byte-wise form in the security testbench.
+ */
 void kd_gf128_mul(const uint8_t x[16], const uint8_t y[16], uint8_t out[16])
 {
-    uint8_t z[16] = {0};
-    uint8_t v[16];
-    memcpy(v, y, 16);
+    uint64_t x_hi = load_be64(x);
+    uint64_t x_lo = load_be64(x + 8);
+    uint64_t v_hi = load_be64(y);
+    uint64_t v_lo = load_be64(y + 8);
+    uint64_t z_hi = 0;
+    uint64_t z_lo = 0;
+
     for (int i = 0; i < 128; i++) {
-        if (x[i / 8] & (0x80 >> (i % 8)))
-            for (int j = 0; j < 16; j++)
-                z[j] ^= v[j];
-        int lsb = v[15] & 1;
-        for (int j = 15; j > 0; j--)
-            v[j] = (uint8_t)((v[j] >> 1) | (v[j - 1] << 7));
-        v[0] >>= 1;
-        if (lsb)
-            v[0] ^= 0xE1;
+        uint64_t bit = i < 64 ? x_hi >> (63 - i) : x_lo >> (127 - i);
+        uint64_t take = 0 - (bit & 1);
+        z_hi ^= v_hi & take;
+        z_lo ^= v_lo & take;
+
+        uint64_t reduce = 0 - (v_lo & 1);
+        v_lo = (v_lo >> 1) | (v_hi << 63);
+        v_hi = (v_hi >> 1) ^ (0xE100000000000000ull & reduce);
     }
-    memcpy(out, z, 16);
+
+    store_be64(z_hi, out);
+    store_be64(z_lo, out + 8);
 }
 
 static void ghash_blocks(const uint8_t h[16], uint8_t acc[16], const uint8_t *bytes, int len)
