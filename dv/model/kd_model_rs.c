@@ -47,12 +47,21 @@ static void gf_init(void)
     gf_ready = 1;
 }
 
-uint8_t kd_gf_mul(uint8_t a, uint8_t b)
+/*
+ * Callers in this file run gf_init first and take the inline form, because
+ * the exported one is called through the DPI library's PLT.
+ */
+static inline uint8_t gf_mul(uint8_t a, uint8_t b)
 {
-    gf_init();
     if (a == 0 || b == 0)
         return 0;
     return gf_exp[gf_log[a] + gf_log[b]];
+}
+
+uint8_t kd_gf_mul(uint8_t a, uint8_t b)
+{
+    gf_init();
+    return gf_mul(a, b);
 }
 
 static uint8_t gf_inv(uint8_t a)
@@ -81,7 +90,7 @@ void kd_rs_encode_cw(uint8_t cw[255])
         remainder[RS_NSYM - 1] = 0;
         if (feedback) {
             for (int j = 0; j < RS_NSYM; j++)
-                remainder[j] ^= kd_gf_mul(feedback, rs_gen[j + 1]);
+                remainder[j] ^= gf_mul(feedback, rs_gen[j + 1]);
         }
     }
     memcpy(cw + RS_K, remainder, RS_NSYM);
@@ -92,7 +101,7 @@ static uint8_t poly_eval_low(const uint8_t *poly, int degree, uint8_t x)
 {
     uint8_t sum = 0;
     for (int i = degree; i >= 0; i--)
-        sum = kd_gf_mul(sum, x) ^ poly[i];
+        sum = gf_mul(sum, x) ^ poly[i];
     return sum;
 }
 
@@ -107,7 +116,7 @@ int kd_rs_decode_cw(uint8_t cw[255], int correct)
         uint8_t sum = 0;
         uint8_t x = gf_exp[j];
         for (int i = 0; i < RS_N; i++)
-            sum = kd_gf_mul(sum, x) ^ cw[i];
+            sum = gf_mul(sum, x) ^ cw[i];
         syndrome[j] = sum;
         any |= sum;
     }
@@ -123,16 +132,16 @@ int kd_rs_decode_cw(uint8_t cw[255], int correct)
     for (int n = 0; n < RS_NSYM; n++) {
         uint8_t discrepancy = syndrome[n];
         for (int i = 1; i <= length; i++)
-            discrepancy ^= kd_gf_mul(locator[i], syndrome[n - i]);
+            discrepancy ^= gf_mul(locator[i], syndrome[n - i]);
         if (discrepancy == 0) {
             shift++;
             continue;
         }
-        uint8_t scale = kd_gf_mul(discrepancy, gf_inv(previous_discrepancy));
+        uint8_t scale = gf_mul(discrepancy, gf_inv(previous_discrepancy));
         uint8_t saved[RS_NSYM + 1];
         memcpy(saved, locator, sizeof saved);
         for (int i = 0; i + shift <= RS_NSYM; i++)
-            locator[i + shift] ^= kd_gf_mul(scale, previous[i]);
+            locator[i + shift] ^= gf_mul(scale, previous[i]);
         if (2 * length <= n) {
             length = n + 1 - length;
             memcpy(previous, saved, sizeof previous);
@@ -173,7 +182,7 @@ int kd_rs_decode_cw(uint8_t cw[255], int correct)
     uint8_t omega[RS_NSYM] = {0};
     for (int i = 0; i < RS_NSYM; i++)
         for (int j = 0; j <= degree && i + j < RS_NSYM; j++)
-            omega[i + j] ^= kd_gf_mul(syndrome[i], locator[j]);
+            omega[i + j] ^= gf_mul(syndrome[i], locator[j]);
     for (int e = 0; e < found; e++) {
         int p = positions[e];
         uint8_t x = gf_exp[p];
@@ -181,10 +190,10 @@ int kd_rs_decode_cw(uint8_t cw[255], int correct)
         uint8_t numerator = poly_eval_low(omega, RS_NSYM - 1, x_inv);
         uint8_t denominator = 0;
         for (int i = 1; i <= degree; i += 2)
-            denominator ^= kd_gf_mul(locator[i], gf_exp[(gf_log[x_inv] * (i - 1)) % 255]);
+            denominator ^= gf_mul(locator[i], gf_exp[(gf_log[x_inv] * (i - 1)) % 255]);
         if (denominator == 0)
             return -1;
-        uint8_t magnitude = kd_gf_mul(x, kd_gf_mul(numerator, gf_inv(denominator)));
+        uint8_t magnitude = gf_mul(x, gf_mul(numerator, gf_inv(denominator)));
         cw[RS_N - 1 - p] ^= magnitude;
     }
     return found;
