@@ -113,7 +113,7 @@ void kd_gcm_smf(const uint8_t key[32], uint32_t aid, uint64_t ctr,
     free(copy);
 }
 
-/* GF(2^128) product in GCM bit order */
+/* big-endian halves of a block */
 static uint64_t load_be64(const uint8_t *p)
 {
     uint64_t w = 0;
@@ -129,9 +129,9 @@ static void store_be64(uint64_t w, uint8_t *p)
 }
 
 /*
- * Bit-serial as in the GCM specification, on two 64-bit halves (hi holds
- * bytes 0 to 7). A whole SMF costs over 15,000 products, which dominated the
- * byte-wise form in the security testbench.
+ * GF(2^128) product in GCM bit order, bit-serial as in the GCM specification
+ * but on two 64-bit halves (hi holds bytes 0 to 7). An SMF takes over 15,000
+ * products, so the byte-wise form was the hot spot of the security testbench.
  */
 void kd_gf128_mul(const uint8_t x[16], const uint8_t y[16], uint8_t out[16])
 {
