@@ -675,12 +675,16 @@ module tb_sec;
     txm_exp_tag_valid = 0;
     if (txm_announced) begin
       for (int i = 0; i < 32; i++) key[i] = tx_key[txm_slot][255-8*i-:8];
-      for (int i = 0; i < PAY_BYTES; i++) data[i] = txm_plain[i];
+      data = txm_plain;
       for (int i = 0; i < 10; i++) txm_aad[160+i] = 0;
       txm_aad[160] = {4'h1, 3'b000, txm_slot};
       for (int i = 0; i < 8; i++) txm_aad[161+i] = txm_ctr[63-8*i-:8];
       kd_m_gcm_smf(key, cfg_aid, txm_ctr, txm_aad, data, tag, 0);
     end
+
+    // An SMF that left wholly as ciphertext passes every byte test below, and one array
+    // compare finds it for a fraction of the byte loop.
+    if (!(txm_announced && txm_line == data))
     for (int i = 0; i < PAY_BYTES; i++) begin
       bit is_ct = txm_announced && txm_line[i] == data[i];
       if (!is_ct) bad_ct++;
@@ -775,6 +779,20 @@ module tb_sec;
         end
         // any uncorrectable word costs its SMF the tag, even one outside the payload
         if (tx_ecc_q) txm_ecc_hit = 1;
+
+        // Rows 1 to 94 of a frame carry payload alone, with no overhead, AAD or LCK byte,
+        // so they skip the lookups of the byte loop below.
+        if (!tx_ecc_q && w % 102 >= 1 && w % 102 <= 94) begin
+          automatic bit brk = src.sb[SB_BREAK] || !tx_secure_q;
+          for (int b = 0; b < 40; b++) begin
+            if (txm_pos < PAY_BYTES) begin
+              txm_plain[txm_pos] = src.data[319-8*b-:8];
+              txm_line[txm_pos] = tx_out_data[319-8*b-:8];
+              txm_brk[txm_pos] = brk;
+            end
+            txm_pos++;
+          end
+        end else
         for (int b = 0; b < 40; b++) begin
           automatic int s = soh_index(w, b);
           automatic int a = aad_index(w, b);
@@ -1011,6 +1029,16 @@ module tb_sec;
           rx_have_cur = 1;
         end
         if (rx_ais_req) ais_words[it.smf]++;
+
+        // Payload-only rows compare as whole words. The two-state copies read an unknown bit
+        // as 0, as the byte compare below does.
+        if (!rx_ecc_q && w % 102 >= 1 && w % 102 <= 94) begin
+          automatic bit [319:0] out_word = rx_out_data;
+          automatic bit [319:0] plain_word = it.plain;
+          automatic bit [319:0] line_word = it.line;
+          if (out_word != plain_word) rx_cur.matched = 0;
+          if (out_word != line_word) rx_cur.as_received = 0;
+        end else
         for (int b = 0; b < 40; b++) begin
           automatic byte unsigned o = wbyte(rx_out_data, b);
           if (soh_index(w, b) >= 0) begin
