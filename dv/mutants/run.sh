@@ -9,12 +9,19 @@ waivers=${MUTANT_WAIVERS:-$here/waivers.tsv}
 out=${MUTANT_BUILD:-$root/build/mutants}
 limit=${MUTANT_TIMEOUT:-600}
 jobs=${MUTANT_JOBS:-2}
+model_lib=${MUTANT_MODEL_LIB:-$root/${BUILD:-build}/model/libkdmodel.so}
 
-# fresh copy of the sources
+# Fresh copy of the sources, with the model library of the tree. The copy keeps the time stamps,
+# so make in the copy finds the library newer than its sources and links it as it is. Should a
+# model source have changed since, make compiles the library in the copy as before.
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/pnr" "$root/syn" "$root/Makefile" "$1/"
+  cp -r --preserve=timestamps "$root/rtl" "$root/dv" "$root/tools" "$root/pnr" "$root/syn" "$root/Makefile" "$1/"
+  if [[ -f $model_lib ]]; then
+    mkdir -p "$1/build/model"
+    cp --preserve=timestamps "$model_lib" "$1/build/model/"
+  fi
 }
 
 # first line of the log that says why the test stopped

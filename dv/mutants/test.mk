@@ -3,7 +3,8 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_OUT := $(abspath $(BUILD))/mutants
 MUTANT_IDS := $(shell tail -n +2 $(MUTANT_TABLE) | cut -f1)
-mutant_test = $(shell awk -F'\t' '$$1 == "$(1)" { print $$8 }' $(MUTANT_TABLE))
+MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 { print $$1 ":" $$8 }' $(MUTANT_TABLE))
+mutant_test = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_ROWS)))
 
 # rows of the tests with the most runs first, so that no long row starts last
 MUTANT_LONG_TESTS := test-lrx
@@ -16,8 +17,9 @@ mutants: $(addprefix mutant-,$(MUTANT_FIRST) $(MUTANT_IDS))
 
 # A row runs once its test has passed on the unchanged tree, because a kill means nothing when the
 # test fails anyway. The row's own make joins the jobserver, so its test runs in parallel too.
+# That test has built the model library, and each copy takes it instead of compiling its own.
 define mutant_row
 mutant-$(1): $(call mutant_test,$(1))
-	+@MUTANT_BUILD=$(MUTANT_OUT) bash dv/mutants/run.sh --one $(1)
+	+@MUTANT_BUILD=$(MUTANT_OUT) MUTANT_MODEL_LIB=$(abspath $(MODEL_LIB)).so bash dv/mutants/run.sh --one $(1)
 endef
 $(foreach id,$(MUTANT_IDS),$(eval $(call mutant_row,$(id))))
