@@ -15,11 +15,12 @@ test-model: $(MODEL_TEST)
 test-model-dpi: model-lib
 	$(call kd_sim,dv/model/tb_model_dpi.f,tb_model_dpi,1,,$(BUILD)/model/dpi.log)
 
-# the only step that needs the network
+# The only step that needs the network. The environment gets no pip of its own, because the
+# caller's pip can install into it, and no byte code is compiled for modules the checks never load.
 $(PY_VENV)/.installed: dv/py/requirements.txt
 	rm -rf $(PY_VENV)
-	$(PYTHON) -m venv $(PY_VENV)
-	$(PY_VENV)/bin/pip install --quiet -r dv/py/requirements.txt
+	$(PYTHON) -m venv --without-pip $(PY_VENV)
+	$(PYTHON) -m pip --python $(PY_VENV)/bin/python install --quiet --no-compile -r dv/py/requirements.txt
 	touch $@
 
 test-model-py: test-model $(PY_VENV)/.installed
