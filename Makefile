@@ -24,6 +24,11 @@ RTL_SOURCES := $(sort $(shell find rtl -name '*.v' -o -name '*.sv'))
 -include dv/model/model.mk
 include $(wildcard dv/*/test.mk)
 
+# Verilator runs its optimizing passes under --lint-only as well, and they take most of its time.
+# Without them it reported every planted warning that the optimized run did, and also a loop and a
+# second driver in dead logic that the optimized run had removed first (README.rst).
+LINT_VERILATOR_FLAGS := -O0
+
 # The formatter's verify mode exits 0 on a missing file or a syntax error,
 # so any message on stderr counts as a failure as well.
 lint:
@@ -32,8 +37,8 @@ lint:
 	  msg=$$(verible-verilog-format --verify "$$f" 2>&1 >/dev/null); rc=$$?; \
 	  if [ $$rc -ne 0 ] || [ -n "$$msg" ]; then echo "FAIL format: $$f: $${msg:-exit $$rc}"; bad=1; fi; \
 	done; exit $$bad
-	verilator --lint-only -Wall -F rtl/kd_otne.f --top-module $(TOP)
-	verilator --lint-only -Wall -F rtl/kd_otne.f -F rtl/kd_otne_sva.f --top-module $(TOP)
+	verilator --lint-only -Wall $(LINT_VERILATOR_FLAGS) -F rtl/kd_otne.f --top-module $(TOP)
+	verilator --lint-only -Wall $(LINT_VERILATOR_FLAGS) -F rtl/kd_otne.f -F rtl/kd_otne_sva.f --top-module $(TOP)
 	slang --quiet -F rtl/kd_otne.f --top $(TOP)
 	slang --quiet -F rtl/kd_otne.f -F rtl/kd_otne_sva.f --top $(TOP)
 
