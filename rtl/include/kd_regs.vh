@@ -36,6 +36,10 @@ localparam [11:0] KD_REG_TTI_IRQ_EN = 12'h274;
 localparam [11:0] KD_REG_TCM_IRQ_EN = 12'h278;
 localparam [11:0] KD_REG_TCM_ALARM_BASE = 12'h280;
 
+// key-exchange channel window, decoded in kd_mgt and served by kd_kex
+localparam [11:0] KD_REG_KEX_BASE = 12'h400;
+localparam [11:0] KD_REG_KEX_LAST = 12'h4FC;
+
 // snapshot bank: event counters, PRBS counters, 64-bit values
 localparam [11:0] KD_REG_CNT_BASE = 12'h100;
 localparam [11:0] KD_REG_PRBS_BASE = 12'h180;
@@ -74,6 +78,7 @@ localparam KD_CMD_KEY_SLOT = 9;
 localparam KD_CMD_DM_START = 10;
 localparam KD_CMD_DM_LEVEL = 12;
 localparam KD_CMD_DM_LEVEL_W = 3;
+localparam KD_CMD_KEY_CHAN = 11;
 
 // INJECT fields
 localparam KD_INJ_SM_BIP = 0;
@@ -91,6 +96,12 @@ localparam KD_INJ_TTI_ECC_SINGLE = 11;
 localparam KD_INJ_TTI_ECC_DOUBLE = 12;
 localparam KD_INJ_TCM_BIP = 13;
 localparam KD_INJ_W = 19;
+localparam KD_INJ_KEX_TAG = 19;
+localparam KD_INJ_KEX_TX_ECC_SINGLE = 20;
+localparam KD_INJ_KEX_TX_ECC_DOUBLE = 21;
+localparam KD_INJ_KEX_RX_ECC_SINGLE = 22;
+localparam KD_INJ_KEX_RX_ECC_DOUBLE = 23;
+localparam KD_INJ_KEX_W = 5;
 
 // STATUS fields
 localparam KD_ST_LANE_ALIGN = 0;
