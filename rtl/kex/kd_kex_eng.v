@@ -1,9 +1,8 @@
-// Crypto engine of the key-exchange channel: AES-256-GCM over one message slot at a time.
-// A job hashes the header while E(J0) is computed, then walks the slot one block (four rows)
-// at a time. A transmit job encrypts in place and hashes the ciphertext. A receive job hashes
-// the stored ciphertext first, compares the tag, asks for the floor step and only then decrypts
-// in place. The AES core computes the next keystream block while the port and GHASH work on the
-// current one.
+// Crypto engine of the key-exchange channel, AES-256-GCM over one message slot at a time.
+// A job hashes the header while E(J0) is computed, then walks the slot one block (four rows) at
+// a time, with the AES core working on the next keystream block while the port and GHASH handle
+// the current one. Transmit encrypts in place and hashes the ciphertext. Receive hashes the
+// stored ciphertext, compares the tag and asks for the floor step before it decrypts in place.
 module kd_kex_eng (
     pclk,
     presetn,
@@ -180,11 +179,9 @@ module kd_kex_eng (
   );
 
   // port
-  // A write waits while read data is due, so a double error always ends the job before the
-  // next write.
   wire eng_in_block = eng_state == ST_BLOCK;
   wire eng_rd_want = eng_in_block && !eng_writing && eng_rd_row != eng_rows;
-  wire eng_wr_want = eng_in_block && eng_writing && eng_wr_row != eng_rows && !eng_rd_pending;
+  wire eng_wr_want = eng_in_block && eng_writing && eng_wr_row != eng_rows;
   wire eng_rd_go = eng_rd_want && mem_gnt && !stop;
   wire eng_wr_go = eng_wr_want && mem_gnt && !stop;
   wire [1:0] eng_port_row = eng_writing ? eng_wr_row[1:0] : eng_rd_row[1:0];
@@ -214,6 +211,10 @@ module kd_kex_eng (
     aes_ctr = {CTR_W{1'b0}};
     ghs_start = 1'b0;
     ghs_in = eng_combined;
+    if (eng_j0_wait && aes_done && eng_kind != KD_KEX_JOB_HKEY) begin
+      aes_start = 1'b1;
+      aes_ctr   = 32'd2;
+    end
     case (eng_state)
       ST_HEAD: begin
         aes_start = 1'b1;
@@ -222,10 +223,7 @@ module kd_kex_eng (
         ghs_in = eng_aad_block;
       end
       ST_BLOCK: begin
-        if (eng_j0_wait && aes_done) begin
-          aes_start = 1'b1;
-          aes_ctr   = 32'd2;
-        end else if (eng_combine && eng_need_ks && !eng_at_last) begin
+        if (eng_combine && eng_need_ks && !eng_at_last) begin
           aes_start = 1'b1;
           aes_ctr   = {{CTR_W - BLOCK_W{1'b0}}, eng_block} + 32'd3;
         end
@@ -270,6 +268,16 @@ module kd_kex_eng (
     end else begin
       eng_rd_pending <= eng_rd_go;
 
+      // E(J0) comes first, every later block result is keystream
+      if (eng_j0_wait && aes_done) begin
+        eng_j0_wait <= 1'b0;
+      end else if (aes_done) begin
+        eng_ks_ready <= 1'b1;
+      end
+      if (eng_combine && eng_need_ks) begin
+        eng_ks_ready <= 1'b0;
+      end
+
       case (eng_state)
         ST_IDLE: begin
           if (job_start) begin
@@ -285,21 +293,11 @@ module kd_kex_eng (
 
         ST_HKEY: begin
           if (aes_done) begin
-            eng_state   <= ST_DONE;
-            eng_j0_wait <= 1'b0;
+            eng_state <= ST_DONE;
           end
         end
 
         ST_BLOCK: begin
-          if (eng_j0_wait && aes_done) begin
-            eng_j0_wait <= 1'b0;
-          end else if (aes_done) begin
-            eng_ks_ready <= 1'b1;
-          end
-          if (eng_combine && eng_need_ks) begin
-            eng_ks_ready <= 1'b0;
-          end
-
           if (eng_rd_go) begin
             eng_rd_row <= eng_rd_row + 3'd1;
           end
@@ -433,7 +431,8 @@ module kd_kex_eng (
   assign job_busy = eng_state != ST_IDLE;
   assign job_done = eng_state == ST_DONE && !stop;
   assign job_result = eng_result;
-  assign job_out = (job_done && eng_kind != KD_KEX_JOB_RX) ? eng_tag : {BLK_W{1'b0}};
+  assign job_out = (job_done && eng_kind != KD_KEX_JOB_RX && eng_result == KD_KEX_RES_OK) ?
+      eng_tag : {BLK_W{1'b0}};
   assign floor_req = eng_state == ST_FLOOR && eng_tag_match && !stop;
   assign floor_seq = eng_seq;
 
