@@ -1,0 +1,1 @@
+kd_kex_eng_sva.sv
