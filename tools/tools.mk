@@ -72,3 +72,13 @@ define kd_elab_refused
 	  echo "FAIL elab $(2) $(3): elaborated"; exit 1; fi; \
 	  if ! grep -q '$(5)' $(4); then tail -n 5 $(4); echo "FAIL elab $(2) $(3): refused, not by $(5)"; exit 1; fi
 endef
+
+# kd_sim_refused: file list, top, seed, extra arguments, log file, check. The run must fail, and
+# the log must name the check under test, so that a failure for another reason never counts.
+define kd_sim_refused
+	@mkdir -p $(dir $(5))
+	@echo "sim $(2) seed $(3), failure by $(6) expected -> $(5)"
+	@if $(SIM) sim $(SIM_FLAGS) $(call kd_sim_share,$(4)) -f $(1) --top $(2) --seed $(3) -sv_lib $(MODEL_LIB) $(4) > $(5) 2>&1; then \
+	  tail -n 5 $(5); echo "FAIL $(2): the run passed"; exit 1; fi; \
+	  if ! grep -q '$(6)' $(5); then tail -n 5 $(5); echo "FAIL $(2): failed, not by $(6)"; exit 1; fi
+endef
