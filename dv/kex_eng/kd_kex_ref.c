@@ -5,24 +5,16 @@
 
 #include <openssl/evp.h>
 
-#include "svdpi.h"
-
 #define KEY_BYTES 32
 #define IV_BYTES 12
 #define AAD_BYTES 12
 #define TAG_BYTES 16
 #define MAX_BYTES 256
 
-/* A short open array stops the run, because the check could otherwise pass on garbage. */
-static uint8_t *bytes_of(const svOpenArrayHandle handle, int need, const char *who)
+static void fail(const char *what)
 {
-    int size = svSize(handle, 1);
-    uint8_t *base = svGetArrayPtr(handle);
-    if (size < need || !base) {
-        fprintf(stderr, "kd_kex_ref: %s needs %d bytes, got %d\n", who, need, size);
-        abort();
-    }
-    return base;
+    fprintf(stderr, "kd_kex_ref: %s failed\n", what);
+    abort();
 }
 
 static void make_iv(uint8_t *iv, unsigned int id, unsigned long long seq)
@@ -33,34 +25,25 @@ static void make_iv(uint8_t *iv, unsigned int id, unsigned long long seq)
         iv[4 + i] = (uint8_t)(seq >> (56 - 8 * i));
 }
 
-static void fail(const char *what)
-{
-    fprintf(stderr, "kd_kex_ref: OpenSSL %s failed\n", what);
-    abort();
-}
-
 /* H = E(K, 0^128) */
-void kd_kex_ref_hkey(const svOpenArrayHandle key, const svOpenArrayHandle hkey)
+void kd_kex_ref_hkey(const uint8_t *key, uint8_t *hkey)
 {
-    static const uint8_t zero[16];
-    uint8_t *out = bytes_of(hkey, 16, "hkey");
+    static const uint8_t zero[16] = {0};
     int len = 0;
     EVP_CIPHER_CTX *ctx = EVP_CIPHER_CTX_new();
-    if (!ctx || !EVP_EncryptInit_ex(ctx, EVP_aes_256_ecb(), NULL, bytes_of(key, KEY_BYTES, "key"), NULL))
+    if (!ctx || !EVP_EncryptInit_ex(ctx, EVP_aes_256_ecb(), NULL, key, NULL))
         fail("ecb init");
     EVP_CIPHER_CTX_set_padding(ctx, 0);
-    if (!EVP_EncryptUpdate(ctx, out, &len, zero, 16) || len != 16)
+    if (!EVP_EncryptUpdate(ctx, hkey, &len, zero, 16) || len != 16)
         fail("ecb");
     EVP_CIPHER_CTX_free(ctx);
 }
 
 /* data holds the plaintext and gets the ciphertext, tag gets the tag */
-void kd_kex_ref_seal(const svOpenArrayHandle key, unsigned int id, unsigned long long seq,
-                     const svOpenArrayHandle aad, int len, const svOpenArrayHandle data,
-                     const svOpenArrayHandle tag)
+void kd_kex_ref_seal(const uint8_t *key, unsigned int id, unsigned long long seq,
+                     const uint8_t *aad, int len, uint8_t *data, uint8_t *tag)
 {
     uint8_t iv[IV_BYTES];
-    uint8_t *buf = bytes_of(data, len, "data");
     int out_len = 0;
     if (len < 1 || len > MAX_BYTES)
         fail("length check");
@@ -70,26 +53,24 @@ void kd_kex_ref_seal(const svOpenArrayHandle key, unsigned int id, unsigned long
         fail("gcm init");
     if (!EVP_CIPHER_CTX_ctrl(ctx, EVP_CTRL_GCM_SET_IVLEN, IV_BYTES, NULL))
         fail("iv length");
-    if (!EVP_EncryptInit_ex(ctx, NULL, NULL, bytes_of(key, KEY_BYTES, "key"), iv))
+    if (!EVP_EncryptInit_ex(ctx, NULL, NULL, key, iv))
         fail("key");
-    if (!EVP_EncryptUpdate(ctx, NULL, &out_len, bytes_of(aad, AAD_BYTES, "aad"), AAD_BYTES))
+    if (!EVP_EncryptUpdate(ctx, NULL, &out_len, aad, AAD_BYTES))
         fail("aad");
-    if (!EVP_EncryptUpdate(ctx, buf, &out_len, buf, len) || out_len != len)
+    if (!EVP_EncryptUpdate(ctx, data, &out_len, data, len) || out_len != len)
         fail("encrypt");
-    if (!EVP_EncryptFinal_ex(ctx, buf + len, &out_len))
+    if (!EVP_EncryptFinal_ex(ctx, data + len, &out_len))
         fail("final");
-    if (!EVP_CIPHER_CTX_ctrl(ctx, EVP_CTRL_GCM_GET_TAG, TAG_BYTES, bytes_of(tag, TAG_BYTES, "tag")))
+    if (!EVP_CIPHER_CTX_ctrl(ctx, EVP_CTRL_GCM_GET_TAG, TAG_BYTES, tag))
         fail("tag");
     EVP_CIPHER_CTX_free(ctx);
 }
 
-/* data holds the ciphertext and gets the plaintext. Returns 1 when tag matches. */
-int kd_kex_ref_open(const svOpenArrayHandle key, unsigned int id, unsigned long long seq,
-                    const svOpenArrayHandle aad, int len, const svOpenArrayHandle data,
-                    const svOpenArrayHandle tag)
+/* data holds the ciphertext and gets the plaintext. Returns 1 when the tag matches. */
+int kd_kex_ref_open(const uint8_t *key, unsigned int id, unsigned long long seq,
+                    const uint8_t *aad, int len, uint8_t *data, uint8_t *tag)
 {
     uint8_t iv[IV_BYTES];
-    uint8_t *buf = bytes_of(data, len, "data");
     uint8_t tail[16];
     int out_len = 0;
     if (len < 1 || len > MAX_BYTES)
@@ -100,13 +81,13 @@ int kd_kex_ref_open(const svOpenArrayHandle key, unsigned int id, unsigned long 
         fail("gcm init");
     if (!EVP_CIPHER_CTX_ctrl(ctx, EVP_CTRL_GCM_SET_IVLEN, IV_BYTES, NULL))
         fail("iv length");
-    if (!EVP_DecryptInit_ex(ctx, NULL, NULL, bytes_of(key, KEY_BYTES, "key"), iv))
+    if (!EVP_DecryptInit_ex(ctx, NULL, NULL, key, iv))
         fail("key");
-    if (!EVP_DecryptUpdate(ctx, NULL, &out_len, bytes_of(aad, AAD_BYTES, "aad"), AAD_BYTES))
+    if (!EVP_DecryptUpdate(ctx, NULL, &out_len, aad, AAD_BYTES))
         fail("aad");
-    if (!EVP_DecryptUpdate(ctx, buf, &out_len, buf, len) || out_len != len)
+    if (!EVP_DecryptUpdate(ctx, data, &out_len, data, len) || out_len != len)
         fail("decrypt");
-    if (!EVP_CIPHER_CTX_ctrl(ctx, EVP_CTRL_GCM_SET_TAG, TAG_BYTES, bytes_of(tag, TAG_BYTES, "tag")))
+    if (!EVP_CIPHER_CTX_ctrl(ctx, EVP_CTRL_GCM_SET_TAG, TAG_BYTES, tag))
         fail("set tag");
     int good = EVP_DecryptFinal_ex(ctx, tail, &out_len) > 0;
     EVP_CIPHER_CTX_free(ctx);

@@ -6,26 +6,26 @@ module tb_kex_eng;
   `include "kd_kex.vh"
 
   import "DPI-C" function void kd_kex_ref_hkey(
-    input byte unsigned key [],
-    inout byte unsigned hkey[]
+    input byte unsigned key [32],
+    inout byte unsigned hkey[16]
   );
   import "DPI-C" function void kd_kex_ref_seal(
-    input byte unsigned key[],
+    input byte unsigned key[32],
     input int unsigned id,
     input longint unsigned seq,
-    input byte unsigned aad[],
+    input byte unsigned aad[12],
     input int len,
-    inout byte unsigned data[],
-    inout byte unsigned tag[]
+    inout byte unsigned data[256],
+    inout byte unsigned tag[16]
   );
   import "DPI-C" function int kd_kex_ref_open(
-    input byte unsigned key[],
+    input byte unsigned key[32],
     input int unsigned id,
     input longint unsigned seq,
-    input byte unsigned aad[],
+    input byte unsigned aad[12],
     input int len,
-    inout byte unsigned data[],
-    inout byte unsigned tag[]
+    inout byte unsigned data[256],
+    inout byte unsigned tag[16]
   );
 
   localparam CYCLE_LIMIT = 1000;
@@ -177,14 +177,13 @@ module tb_kex_eng;
     ram[dir][slot*SLOT_ROWS+index/4][31-8*(index%4)-:8] = value;
   endtask
 
-  function automatic logic [127:0] bytes_to_block(byte unsigned data[]);
+  function automatic logic [127:0] bytes_to_block(byte unsigned data[16]);
     logic [127:0] block;
     for (int i = 0; i < 16; i++) block[127-8*i-:8] = data[i];
     return block;
   endfunction
 
-  function automatic void key_to_bytes(logic [255:0] key, ref byte unsigned data[]);
-    data = new[32];
+  function automatic void key_to_bytes(logic [255:0] key, output byte unsigned data[32]);
     for (int i = 0; i < 32; i++) data[i] = key[255-8*i-:8];
   endfunction
 
@@ -278,8 +277,8 @@ module tb_kex_eng;
   int hkey_cycles = 0;
 
   task automatic install_key(logic [255:0] key);
-    byte unsigned key_bytes[];
-    byte unsigned h_bytes[] = new[16];
+    byte unsigned key_bytes[32];
+    byte unsigned h_bytes[16];
     logic [1:0] result;
     logic [127:0] out;
     int cycles;
@@ -310,11 +309,13 @@ module tb_kex_eng;
     int slot_rx = $urandom_range(3);
     logic [7:0] mtype = $urandom;
     logic [63:0] seq = next_seq;
-    byte unsigned key_bytes[];
-    byte unsigned aad[] = new[12];
-    byte unsigned plain[] = new[256];
-    byte unsigned data[] = new[256];
-    byte unsigned tag_bytes[] = new[16];
+    byte unsigned key_bytes[32];
+    byte unsigned aad[12];
+    byte unsigned plain[256];
+    byte unsigned opened[256];
+    bit tag_good;
+    byte unsigned data[256];
+    byte unsigned tag_bytes[16];
     logic [127:0] tag;
     logic [127:0] rx_tag;
     logic [31:0] saved[KD_KEX_ROWS];
@@ -363,16 +364,10 @@ module tb_kex_eng;
     if (result != KD_KEX_RES_OK) fail($sformatf("transmit len %0d: result %0d", len, result));
     if (out !== tag) fail($sformatf("transmit len %0d: tag %032h, expected %032h", len, out, tag));
     for (int i = 0; i < len; i++) begin
-      if (slot_byte(0, slot_tx, i) !== data[i]) begin
+      byte unsigned got = slot_byte(0, slot_tx, i);
+      if (got !== data[i]) begin
         fail($sformatf(
-             "transmit len %0d: ciphertext byte %0d is %02h, expected %02h",
-             len,
-             i,
-             slot_byte(
-                 0, slot_tx, i
-             ),
-             data[i]
-             ));
+             "transmit len %0d: ciphertext byte %0d is %02h, expected %02h", len, i, got, data[i]));
         break;
       end
     end
@@ -385,39 +380,38 @@ module tb_kex_eng;
     // receive the stored ciphertext, noise beyond its length
     for (int row = 0; row < SLOT_ROWS; row++) ram[1][slot_rx*SLOT_ROWS+row] = $urandom;
     for (int i = 0; i < len; i++) set_slot_byte(1, slot_rx, i, data[i]);
-    rx_tag = tag;
+    rx_tag   = tag;
     floor_ok = 1'b1;
-    expect_rx = KD_KEX_RES_OK;
     case (variant)
-      V_TAG: begin
-        rx_tag[$urandom_range(127)] ^= 1'b1;
-        expect_rx = KD_KEX_RES_TAG;
-      end
+      V_TAG: rx_tag[$urandom_range(127)] ^= 1'b1;
       V_CIPHER: begin
         int index = $urandom_range(len - 1);
-        set_slot_byte(1, slot_rx, index, slot_byte(1, slot_rx, index) ^ (8'h01 << $urandom_range(7
-                      )));
-        expect_rx = KD_KEX_RES_TAG;
+        byte unsigned flip = 8'h01 << $urandom_range(7);
+        set_slot_byte(1, slot_rx, index, slot_byte(1, slot_rx, index) ^ flip);
       end
-      V_REPLAY: begin
-        floor_ok  = 1'b0;
-        expect_rx = KD_KEX_RES_REPLAY;
-      end
-      V_RX_DOUBLE: begin
-        double_row[1][slot_rx*SLOT_ROWS+double_at] = 1'b1;
-        expect_rx = KD_KEX_RES_ECC;
-      end
+      V_REPLAY: floor_ok = 1'b0;
+      V_RX_DOUBLE: double_row[1][slot_rx*SLOT_ROWS+double_at] = 1'b1;
       default: ;
     endcase
+
+    // the expected verdict and plaintext come from the reference, run on the slot as stored
+    for (int i = 0; i < len; i++) opened[i] = slot_byte(1, slot_rx, i);
+    for (int i = 0; i < 16; i++) tag_bytes[i] = rx_tag[127-8*i-:8];
+    tag_good = kd_kex_ref_open(key_bytes, id_rx, seq, aad, len, opened, tag_bytes) != 0;
+    if (tag_good == (variant == V_TAG || variant == V_CIPHER))
+      fail("reference verdict differs from the tampering");
+    if (variant == V_RX_DOUBLE) expect_rx = KD_KEX_RES_ECC;
+    else if (!tag_good) expect_rx = KD_KEX_RES_TAG;
+    else if (!floor_ok) expect_rx = KD_KEX_RES_REPLAY;
+    else expect_rx = KD_KEX_RES_OK;
+
     for (int row = 0; row < SLOT_ROWS; row++) saved[row] = ram[1][slot_rx*SLOT_ROWS+row];
     run_job(KD_KEX_JOB_RX, 1'b1, slot_rx, len, mtype, seq, rx_tag, -1, 0, result, out, cycles);
     double_row[1][slot_rx*SLOT_ROWS+double_at] = 1'b0;
     floor_ok = 1'b1;
     results_seen[result]++;
     if (result != expect_rx)
-      fail($sformatf(
-           "receive len %0d variant %0d: result %0d, expected %0d", len, variant, result, expect_rx
-           ));
+      fail($sformatf("receive len %0d: result %0d, expected %0d", len, result, expect_rx));
     if (out !== '0) fail("receive job drove job_out");
     if (expect_rx == KD_KEX_RES_OK || expect_rx == KD_KEX_RES_REPLAY) begin
       if (floor_reqs != 1) fail($sformatf("receive job: %0d floor requests", floor_reqs));
@@ -426,15 +420,10 @@ module tb_kex_eng;
     end
     if (expect_rx == KD_KEX_RES_OK) begin
       for (int i = 0; i < len; i++) begin
-        if (slot_byte(1, slot_rx, i) !== plain[i]) begin
+        byte unsigned got = slot_byte(1, slot_rx, i);
+        if (got !== opened[i] || got !== plain[i]) begin
           fail($sformatf(
-               "receive len %0d: plaintext byte %0d is %02h, expected %02h",
-               len,
-               i,
-               slot_byte(
-                   1, slot_rx, i
-               ),
-               plain[i]
+               "receive len %0d: plaintext byte %0d is %02h, expected %02h", len, i, got, plain[i]
                ));
           break;
         end
@@ -455,10 +444,10 @@ module tb_kex_eng;
 
   // a receive job stopped at a given cycle, after the tag passed or before
   task automatic stop_receive(int len, int stop_at, int stop_hold);
-    byte unsigned key_bytes[];
-    byte unsigned aad[] = new[12];
-    byte unsigned data[] = new[256];
-    byte unsigned tag_bytes[] = new[16];
+    byte unsigned key_bytes[32];
+    byte unsigned aad[12];
+    byte unsigned data[256];
+    byte unsigned tag_bytes[16];
     logic [63:0] seq = {$urandom, $urandom};
     logic [1:0] result;
     logic [127:0] out;
@@ -485,6 +474,7 @@ module tb_kex_eng;
   initial begin
     int len;
     int stops_hit;
+    logic [63:0] repeat_seq;
     for (int dir = 0; dir < 2; dir++)
     for (int row = 0; row < KD_KEX_ROWS; row++) begin
       ram[dir][row] = $urandom;
@@ -494,6 +484,18 @@ module tb_kex_eng;
     repeat (3) @(negedge pclk);
     presetn  = 1'b1;
     next_seq = {1'b0, $urandom, $urandom_range(32'h7FFF_FFFF)};
+
+    // With +KD_REPEAT_SEQ one sequence number is used twice under one key, and the bound checker
+    // must stop the run.
+    if ($test$plusargs("KD_REPEAT_SEQ")) begin
+      install_key(random_key());
+      repeat_seq = next_seq;
+      message_test(16, V_GOOD, -1, 0);
+      next_seq = repeat_seq;
+      message_test(16, V_GOOD, -1, 0);
+      $display("KD-FAIL tb_kex_eng: a repeated sequence number passed");
+      $finish;
+    end
 
     // every length of the list with every variant, then random ones, first with the port always
     // granted and then with random stalls
@@ -545,6 +547,11 @@ module tb_kex_eng;
     end
     stops_hit += last_stopped;
     message_test(256, V_GOOD, -1, 0);
+
+    // a lower sequence number under a new key is allowed, because the key changes the IV
+    install_key(random_key());
+    next_seq = 64'd1;
+    message_test(16, V_GOOD, -1, 0);
 
     $display("stopped jobs: %0d", stops_hit);
     if (stops_hit < STOPS / 2) fail("too few jobs were stopped");
