@@ -2,6 +2,7 @@
 +incdir+dv/sec
 dv/model/kd_model_pkg.sv
 rtl/common/kd_ram_1r1w.v
+rtl/common/kd_ram_tile.v
 rtl/common/kd_secded_enc.v
 rtl/common/kd_secded_dec.v
 rtl/sec/kd_sec_dly.v

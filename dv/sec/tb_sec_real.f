@@ -4,6 +4,7 @@
 dv/model/kd_model_pkg.sv
 -F rtl/sec/aes.f
 rtl/common/kd_ram_1r1w.v
+rtl/common/kd_ram_tile.v
 rtl/common/kd_secded_enc.v
 rtl/common/kd_secded_dec.v
 rtl/sec/kd_sec_dly.v

@@ -1,5 +1,6 @@
 kd_ram_1r1w.v
 kd_ram_1p.v
+kd_ram_tile.v
 kd_secded_enc.v
 kd_secded_dec.v
 kd_sync2.v

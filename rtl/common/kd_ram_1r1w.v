@@ -164,78 +164,18 @@ module kd_ram_1r1w #(
           assign store_word[WIDTH*bank+:WIDTH] = cells_out;
 
         end else begin : g_macro
-          localparam TILE_DEPTH = 256;
-          localparam TILE_WIDTH = 32;
-          localparam TILE_ADDR_W = 8;
-          localparam TILE_ROWS = (ROWS + TILE_DEPTH - 1) / TILE_DEPTH;
-          localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-          localparam PAD_W = COLUMNS * TILE_WIDTH;
-          localparam SEL_W = (TILE_ROWS > 1) ? ROW_W - TILE_ADDR_W : 1;
-
-          wire [TILE_ADDR_W-1:0] tile_addr;
-          wire [      SEL_W-1:0] tile_sel;
-
-          if (ROW_W >= TILE_ADDR_W) begin : g_addr_cut
-            assign tile_addr = store_row[TILE_ADDR_W-1:0];
-          end else begin : g_addr_pad
-            assign tile_addr = {{(TILE_ADDR_W - ROW_W) {1'b0}}, store_row};
-          end
-
-          if (TILE_ROWS > 1) begin : g_sel
-            assign tile_sel = store_row[ROW_W-1:TILE_ADDR_W];
-          end else begin : g_one_row
-            assign tile_sel = 1'b0;
-          end
-
-          // unused columns of the last tile are written with zero
-          wire [PAD_W-1:0] tile_data;
-          /* verilator lint_off UNUSEDSIGNAL */
-          wire [TILE_ROWS*PAD_W-1:0] tile_out;
-          /* verilator lint_on UNUSEDSIGNAL */
-
-          assign tile_data[WIDTH-1:0] = store_data;
-
-          if (PAD_W > WIDTH) begin : g_pad
-            assign tile_data[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
-          end
-
-          genvar row;
-          genvar column;
-          for (row = 0; row < TILE_ROWS; row = row + 1) begin : g_row
-            for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-              fakeram7_256x32 u_tile (
-                  .clk    (clk),
-                  .ce_in  (store_en && (tile_sel == row)),
-                  .we_in  (store_we),
-                  .addr_in(tile_addr),
-                  .wd_in  (tile_data[TILE_WIDTH*column+:TILE_WIDTH]),
-                  .rd_out (tile_out[PAD_W*row+TILE_WIDTH*column+:TILE_WIDTH])
-              );
-            end
-          end
-
-          // tile row of the last read
-          reg [SEL_W-1:0] tile_sel_r1;
-
-          always @(posedge clk) begin
-            if (rd_here) begin
-              tile_sel_r1 <= tile_sel;
-            end
-          end
-
-          reg     [WIDTH-1:0] tile_word;
-          integer             index;
-
-          always @(*) begin
-            tile_word = tile_out[WIDTH-1:0];
-            for (index = 1; index < TILE_ROWS; index = index + 1) begin
-              if (tile_sel_r1 == index[SEL_W-1:0]) begin
-                tile_word = tile_out[PAD_W*index+:WIDTH];
-              end
-            end
-          end
-
-          assign store_word[WIDTH*bank+:WIDTH] = tile_word;
+          kd_ram_tile #(
+              .DEPTH (ROWS),
+              .WIDTH (WIDTH),
+              .ADDR_W(ROW_W)
+          ) u_tile (
+              .clk    (clk),
+              .en     (store_en),
+              .we     (store_we),
+              .addr   (store_row),
+              .wr_data(store_data),
+              .rd_data(store_word[WIDTH*bank+:WIDTH])
+          );
         end
       end
 

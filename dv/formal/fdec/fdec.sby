@@ -12,7 +12,7 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang -I. kd_secded_enc.v kd_secded_dec.v kd_ram_1r1w.v kd_fv_fdec_synd.sv kd_fv_fdec_bm.sv kd_fdec_chk.v kd_fdec_corr.v kd_fdec.v kd_fv_fdec_roots.sv kd_fv_fdec.sv --top kd_fv_fdec
+read_slang -I. kd_secded_enc.v kd_secded_dec.v kd_ram_1r1w.v kd_ram_tile.v kd_fv_fdec_synd.sv kd_fv_fdec_bm.sv kd_fdec_chk.v kd_fdec_corr.v kd_fdec.v kd_fv_fdec_roots.sv kd_fv_fdec.sv --top kd_fv_fdec
 prep -top kd_fv_fdec
 flatten
 opt -full
@@ -29,6 +29,7 @@ setundef -anyseq
 ../../../rtl/common/kd_secded_enc.v
 ../../../rtl/common/kd_secded_dec.v
 ../../../rtl/common/kd_ram_1r1w.v
+../../../rtl/common/kd_ram_tile.v
 ../../../rtl/fec/kd_fdec_chk.v
 ../../../rtl/fec/kd_fdec_corr.v
 ../../../rtl/fec/kd_fdec.v

@@ -15,9 +15,9 @@ buffer2: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang kd_ram_1r1w.v kd_fv_ram.sv --top kd_fv_ram
-buffer2: read_slang kd_ram_1r1w.v kd_fv_ram.sv --top kd_fv_ram -G BUFFER=2
-cover: read_slang kd_ram_1r1w.v kd_fv_ram.sv --top kd_fv_ram
+prove: read_slang kd_ram_1r1w.v kd_ram_tile.v kd_fv_ram.sv --top kd_fv_ram
+buffer2: read_slang kd_ram_1r1w.v kd_ram_tile.v kd_fv_ram.sv --top kd_fv_ram -G BUFFER=2
+cover: read_slang kd_ram_1r1w.v kd_ram_tile.v kd_fv_ram.sv --top kd_fv_ram
 prep -top kd_fv_ram
 flatten
 setundef -undriven -anyconst w:watch
@@ -27,4 +27,5 @@ opt_clean
 
 [files]
 ../../../rtl/common/kd_ram_1r1w.v
+../../../rtl/common/kd_ram_tile.v
 kd_fv_ram.sv

@@ -12,7 +12,7 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang -I. kd_secded_enc.v kd_secded_dec.v kd_ram_1r1w.v kd_sec_dly.v kd_sec_tx_aad.v kd_sec_tx.v kd_fv_sec_tx.sv --top kd_fv_sec_tx
+read_slang -I. kd_secded_enc.v kd_secded_dec.v kd_ram_1r1w.v kd_ram_tile.v kd_sec_dly.v kd_sec_tx_aad.v kd_sec_tx.v kd_fv_sec_tx.sv --top kd_fv_sec_tx
 prep -top kd_fv_sec_tx
 flatten
 memory_map
@@ -29,6 +29,7 @@ opt_clean
 ../../../rtl/common/kd_secded_enc.v
 ../../../rtl/common/kd_secded_dec.v
 ../../../rtl/common/kd_ram_1r1w.v
+../../../rtl/common/kd_ram_tile.v
 ../../../rtl/sec/kd_sec_dly.v
 ../../../rtl/sec/kd_sec_tx_aad.v
 ../../../rtl/sec/kd_sec_tx.v
