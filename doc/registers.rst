@@ -14,7 +14,9 @@ Only full-word writes are honoured. A write with any ``pstrb`` bit low changes n
 - an unmapped address, or an address that is not a multiple of 4
 - a write to a read-only register or a read of a write-only one
 - a refused command (see `Commands`_)
-- a read of the counter bank while ``DP_READY`` is clear or ``CMD_BUSY`` is set
+- a read of the counter bank while ``DP_READY`` is clear or ``CMD_BUSY`` is set (except the channel
+  counters at 0x480 to 0x4BC)
+- a refused access in the key-exchange channel window (see `Key-exchange channel`_)
 - any transfer while ``presetn`` is asserted
 
 Register map
@@ -37,7 +39,7 @@ Register map
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - Major version in bits 31:16, minor in bits 15:0
    * - 0x010
      - ``CTRL``
@@ -364,6 +366,176 @@ Register map
      - RO
      - 0
      - Uncorrectable trail trace table words, in the snapshot bank
+   * - 0x400
+     - ``KEX_CTRL``
+     - RW
+     - 0x00000000
+     - Channel transmit and receive enables (below)
+   * - 0x404
+     - ``KEX_TX_ID``
+     - RW
+     - 0x00000000
+     - Channel identifier of the transmit direction, IV bits 95:64
+   * - 0x408
+     - ``KEX_RX_ID``
+     - RW
+     - 0x00000000
+     - Channel identifier of the receive direction, IV bits 95:64
+   * - 0x40C
+     - ``KEX_CMD``
+     - WO
+     - none
+     - Release of the read slot and channel zeroize (below)
+   * - 0x410
+     - ``KEX_SEND``
+     - WO
+     - none
+     - Send the fill slot with its length and type (below)
+   * - 0x414
+     - ``KEX_TX_DATA``
+     - WO
+     - none
+     - Next four bytes of the fill slot, first byte in bits 31:24
+   * - 0x418
+     - ``KEX_RX_DATA``
+     - RO
+     - 0x00000000
+     - Next four bytes of the read slot, first byte in bits 31:24
+   * - 0x41C
+     - ``KEX_STATUS``
+     - RO
+     - 0x00000000
+     - Live channel status (below)
+   * - 0x420
+     - ``KEX_RX_INFO``
+     - RO
+     - 0x00000000
+     - Length and type of the message in the read slot
+   * - 0x424
+     - ``KEX_RX_SEQ_LO``
+     - RO
+     - 0x00000000
+     - Bits 31:0 of the sequence number of the message in the read slot
+   * - 0x428
+     - ``KEX_RX_SEQ_HI``
+     - RO
+     - 0x00000000
+     - Bits 63:32 of that sequence number
+   * - 0x42C
+     - ``KEX_TX_SEQ_LO``
+     - RO
+     - 0x00000000
+     - Bits 31:0 of the sequence number the next accepted send takes
+   * - 0x430
+     - ``KEX_TX_SEQ_HI``
+     - RO
+     - 0x00000000
+     - Bits 63:32 of that sequence number
+   * - 0x434
+     - ``KEX_RX_FLOOR_LO``
+     - RO
+     - 0x00000000
+     - Bits 31:0 of the receive replay floor
+   * - 0x438
+     - ``KEX_RX_FLOOR_HI``
+     - RO
+     - 0x00000000
+     - Bits 63:32 of the receive replay floor
+   * - 0x43C
+     - ``KEX_SLOTS``
+     - RO
+     - 0x00000000
+     - State of every channel slot (below)
+   * - 0x440
+     - ``KEX_ALARM``
+     - W1C
+     - 0x00000000
+     - Sticky channel alarms (below)
+   * - 0x444
+     - ``KEX_IRQ_EN``
+     - RW
+     - 0x00000000
+     - Interrupt enable, one bit per ``KEX_ALARM`` bit
+   * - 0x480
+     - ``KEX_CNT_TX_SENT``
+     - RO
+     - 0
+     - Messages sent, in the snapshot bank
+   * - 0x484
+     - ``KEX_CNT_RX_ACCEPTED``
+     - RO
+     - 0
+     - Messages accepted, in the snapshot bank
+   * - 0x488
+     - ``KEX_CNT_DROP_FCS``
+     - RO
+     - 0
+     - Frames dropped by their FCS, in the snapshot bank
+   * - 0x48C
+     - ``KEX_CNT_DROP_LEN``
+     - RO
+     - 0
+     - Frames dropped by their length, in the snapshot bank
+   * - 0x490
+     - ``KEX_CNT_DROP_REPLAY``
+     - RO
+     - 0
+     - Messages dropped as replays, in the snapshot bank
+   * - 0x494
+     - ``KEX_CNT_DROP_TAG``
+     - RO
+     - 0
+     - Messages dropped by their tag, in the snapshot bank
+   * - 0x498
+     - ``KEX_CNT_DROP_OVERRUN``
+     - RO
+     - 0
+     - Frames dropped for want of a free slot, in the snapshot bank
+   * - 0x49C
+     - ``KEX_CNT_DROP_ABORT``
+     - RO
+     - 0
+     - Frames aborted, in the snapshot bank
+   * - 0x4A0
+     - ``KEX_CNT_RX_DROP_ECC``
+     - RO
+     - 0
+     - Receive jobs dropped on a double error, in the snapshot bank
+   * - 0x4A4
+     - ``KEX_CNT_RX_DROP_KEY``
+     - RO
+     - 0
+     - Receive messages dropped by a key change or zeroize, in the snapshot bank
+   * - 0x4A8
+     - ``KEX_CNT_TX_DROP_ECC``
+     - RO
+     - 0
+     - Transmit messages dropped on a double error, in the snapshot bank
+   * - 0x4AC
+     - ``KEX_CNT_TX_LOST``
+     - RO
+     - 0
+     - Transmit messages lost on the line side, in the snapshot bank
+   * - 0x4B0
+     - ``KEX_CNT_UNDERRUN``
+     - RO
+     - 0
+     - Transmit underruns, in the snapshot bank
+   * - 0x4B4
+     - ``KEX_CNT_ECC_CORR``
+     - RO
+     - 0
+     - Corrected slot RAM words, in the snapshot bank
+   * - 0x4B8
+     - ``KEX_CNT_ECC_UNCORR``
+     - RO
+     - 0
+     - Uncorrectable slot RAM words, in the snapshot bank
+   * - 0x4BC
+     - ``KEX_CNT_REFUSED``
+     - RO
+     - 0
+     - Refused data port writes and sends, in the snapshot bank
 
 CTRL
 ~~~~
@@ -437,10 +609,12 @@ Commands
        lands in the new count
    * - 2
      - ``KEY_LOAD``
-     - Move the staged key and ``LOAD_CTR`` into slot ``KEY_SLOT`` of direction ``KEY_DIR``
+     - Move the staged key and ``LOAD_CTR`` into slot ``KEY_SLOT`` of direction ``KEY_DIR``, or with
+       ``KEY_CHAN`` into the channel key of direction ``KEY_DIR``
    * - 3
      - ``ZEROIZE``
-     - Clear the key staging and ``LOAD_CTR`` at once, and clear both slots of both directions
+     - Clear the key staging and ``LOAD_CTR`` at once, clear both slots of both directions, and
+       zeroize the key-exchange channel
    * - 4
      - ``TTI_WRITE``
      - Write ``TTI_WDATA`` into the trail trace entry that ``TTI_ADDR`` names
@@ -462,6 +636,9 @@ Commands
    * - 10
      - ``DM_START``
      - Start a delay measurement on level ``DM_LEVEL``
+   * - 11
+     - ``KEY_CHAN``
+     - The key load targets the key-exchange channel (key load only, ``KEY_SLOT`` is then ignored)
    * - 14:12
      - ``DM_LEVEL``
      - Level 1 to 6 (delay measurement start only)
@@ -519,17 +696,37 @@ bits below, and each bit set gives one pulse to its unit, all in the same ``clk`
      - ``TCM_BIP``
      - One bit per level (bit 13 is TCM1): the next BIP-8 byte that the level source writes is
        inverted
+   * - 19
+     - ``KEX_TAG``
+     - The tag of the next channel message to finish its transmit job leaves with bit 0 of its first
+       byte inverted
+   * - 20
+     - ``KEX_TX_ECC_SINGLE``
+     - One single-bit error in the next word written into the channel transmit slot RAM
+   * - 21
+     - ``KEX_TX_ECC_DOUBLE``
+     - One double-bit error in the next word written into the channel transmit slot RAM
+   * - 22
+     - ``KEX_RX_ECC_SINGLE``
+     - One single-bit error in the next word written into the channel receive slot RAM
+   * - 23
+     - ``KEX_RX_ECC_DOUBLE``
+     - One double-bit error in the next word written into the channel receive slot RAM
 
 A deskew buffer error (bits 3 and 4) goes into the next word written for physical lane 0 once lane
 alignment is declared, and it is counted when that word is read. If lane alignment ends before then,
 the error goes into a later word again, so each insertion counts exactly once, however long the lanes
 take to align. A double error waits until a single error inserted before it has been counted.
 
+The channel bits (23:19) act in ``pclk`` in the cycle in which the ``INJECT`` write is accepted, while
+the other bits of the same write take the handshake as usual. An accepted ``INJECT`` sets ``CMD_BUSY``
+whatever bits it carries. The channel's rules for these errors are in `Key-exchange channel`_.
+
 A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect when:
 
 - ``CMD_BUSY`` is set (the previous command is still in flight)
 - ``DP_READY`` is clear (the datapath is in reset or has just left it)
-- ``CMD`` has none or more than one of bits 7:0 and 10 set, or ``INJECT`` is zero in bits 18:0
+- ``CMD`` has none or more than one of bits 7:0 and 10 set, or ``INJECT`` is zero in bits 23:0
 - a trail trace command while ``TTI_ADDR`` names no entry: ``TABLE`` 3, layer 1 (PM) of the
   transmit table, or a byte above 31 of the expected table
 - ``TTI_WRITE``, ``TTI_VALIDATE`` or ``TTI_INVALIDATE`` of table 2 (the accepted traces are read-only)
@@ -542,6 +739,18 @@ A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect w
 - a key load names a direction whose ``TX_KEY_BUSY`` or ``RX_KEY_BUSY`` is set
 
 A receive key load is never refused for its slot, because the far end picks the slot in use.
+
+A channel key load (``KEY_LOAD`` with ``KEY_CHAN``) never reaches the datapath. It is carried out in
+``pclk`` in the cycle in which it is accepted, does not set ``CMD_BUSY`` and is not refused for
+``CMD_BUSY``, ``DP_READY``, ``TX_SLOT_DRAIN`` or the traffic key busy bits. Like any key load it
+clears the staging and ``LOAD_CTR`` in that cycle. It is refused only when ``CMD`` has other command
+bits set, as above, or when it is a transmit channel load (``KEY_DIR`` 0) while any of these holds:
+
+- a transmit channel slot is ``QUEUED``, ``READY`` or ``WIRE`` (``KEX_STATUS.TX_QUEUED`` is not zero)
+- ``KEX_STATUS.TX_KEY_BUSY`` is set
+- ``KEX_STATUS.ZEROIZE_BUSY`` is set
+
+A receive channel load is never refused.
 
 A transmit slot stays in use after a switch away from it. ``TX_SLOT_ACTIVE`` turns to the new slot at
 the header in frame 14, but the SMF in progress is still encrypted under the old slot and its tag goes
@@ -1194,6 +1403,319 @@ saturating, copied by ``SNAPSHOT`` and cleared by ``SNAPSHOT_CLEAR`` in the same
      - ``CNT_TTI_ECC_UNCORR``
      - Reads of an uncorrectable trail trace table word
 
+Key-exchange channel
+~~~~~~~~~~~~~~~~~~~~
+
+The channel registers at 0x400 to 0x4FC are served in ``pclk`` by the channel unit, with the same zero
+wait states and access rules as the rest of the map. None of them depends on ``DP_READY`` or
+``CMD_BUSY``. Offsets 0x448 to 0x47C and 0x4C0 to 0x4FC are unmapped. The behaviour behind these
+registers is given in the specification's section on the key-exchange channel.
+
+.. list-table:: ``KEX_CTRL``
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - ``TX_EN``
+     - 0
+     - The channel replaces the client's GCC1 and GCC2 bytes on transmit
+   * - 1
+     - ``RX_EN``
+     - 0
+     - The channel takes the received GCC1 and GCC2 bytes, and the client gets zeros there
+
+.. list-table:: ``KEX_CMD``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``RELEASE``
+     - Free the read slot
+   * - 1
+     - ``ZEROIZE``
+     - Zeroize the channel, as ``CMD`` ``ZEROIZE`` does for it. Never refused
+
+.. list-table:: ``KEX_SEND``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 8:0
+     - ``LEN``
+     - Message length in bytes, 1 to 256
+   * - 23:16
+     - ``TYPE``
+     - Message type, sent in the first header byte
+
+.. list-table:: ``KEX_STATUS``
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``FILL``
+     - A transmit slot is the fill slot
+   * - 2:1
+     - ``FILL_SLOT``
+     - Number of the fill slot (0 while ``FILL`` is clear)
+   * - 6:4
+     - ``TX_QUEUED``
+     - Number of transmit slots in ``QUEUED``, ``READY`` or ``WIRE``, 0 to 4
+   * - 8
+     - ``RX_READY``
+     - A receive slot is the read slot
+   * - 11:9
+     - ``RX_COUNT``
+     - Number of receive slots in ``READY`` or ``READ``, 0 to 4
+   * - 12
+     - ``RX_DAMAGED``
+     - A ``KEX_RX_DATA`` read of the read slot met an uncorrectable word since the slot became the
+       read slot
+   * - 13
+     - ``TX_KEY_VALID``
+     - A transmit channel key and its hash key are installed
+   * - 14
+     - ``RX_KEY_VALID``
+     - A receive channel key and its hash key are installed
+   * - 15
+     - ``TX_KEY_BUSY``
+     - The hash key of a transmit channel load is being computed
+   * - 16
+     - ``RX_KEY_BUSY``
+     - A receive channel load is waiting or its hash key is being computed
+   * - 17
+     - ``ZEROIZE_BUSY``
+     - A channel zeroize is running
+   * - 18
+     - ``ENGINE_BUSY``
+     - The channel engine runs a job or has one queued
+   * - 19
+     - ``TX_ON_WIRE``
+     - A transmit slot is in ``WIRE``
+   * - 20
+     - ``LINE_READY``
+     - The datapath side of the channel is out of reset and its crossing is up
+
+Every field is live in ``pclk`` with no lag, except ``LINE_READY``, which follows the crossing. A new
+fill slot is taken in the cycle after the old one was sent, or after a slot became free while there
+was none, so the first access after reset reads ``FILL`` set with slot 0.
+
+.. list-table:: ``KEX_RX_INFO``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 8:0
+     - ``LEN``
+     - Length of the message in the read slot, 1 to 256
+   * - 23:16
+     - ``TYPE``
+     - Type of that message
+   * - 31
+     - ``VALID``
+     - There is a read slot
+
+``KEX_RX_INFO``, ``KEX_RX_SEQ_LO`` and ``KEX_RX_SEQ_HI`` read zero while there is no read slot.
+``KEX_TX_SEQ`` changes only on an accepted send, a transmit channel load, a zeroize and a management
+reset, all under software's control, so its halves can be read one after the other. The floor moves
+whenever a message passes its tag, so a consistent 64-bit floor is read as ``HI``, ``LO``, ``HI`` and
+taken when both ``HI`` reads agree.
+
+``KEX_SLOTS`` holds transmit slot ``i`` (0 to 3) in bits 4i+2:4i and receive slot ``i`` in bits
+16+4i+2:16+4i. The other bits read zero.
+
+.. list-table:: Channel slot states
+   :header-rows: 1
+   :widths: 10 20 20 50
+
+   * - Code
+     - Transmit
+     - Receive
+     - Meaning
+   * - 0
+     - ``FREE``
+     - ``FREE``
+     - Holds no message
+   * - 1
+     - ``FILL``
+     - ``STORE``
+     - Written by software through ``KEX_TX_DATA``, or by the deframer as a frame arrives
+   * - 2
+     - ``QUEUED``
+     - ``QUEUED``
+     - Its engine job is queued or running
+   * - 3
+     - ``READY``
+     - ``READY``
+     - Job done, waiting for the framer, or for software to read it
+   * - 4
+     - ``WIRE``
+     - ``READ``
+     - Being sent by the framer, or the read slot of ``KEX_RX_DATA``
+
+Codes 5 to 7 are never read.
+
+A channel access is refused with ``pslverr`` and has no effect in these cases, besides the general
+ones of `Access rules`_:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Access
+     - Refused when
+     - Counted
+   * - ``KEX_TX_DATA`` write
+     - There is no fill slot, the fill slot already holds 64 words, or ``pstrb`` is not 0xF
+     - ``REFUSED``
+   * - ``KEX_SEND`` write
+     - There is no fill slot, ``LEN`` is 0 or above 256, ``LEN`` is above four times the words written
+       to the fill slot, ``TX_KEY_VALID`` is clear, ``TX_KEY_BUSY`` or ``ZEROIZE_BUSY`` is set, or
+       ``KEX_TX_SEQ`` is 0xFFFFFFFF_FFFFFFFF
+     - ``REFUSED``
+   * - ``KEX_RX_DATA`` read
+     - There is no read slot (the read returns zero)
+     - no
+   * - ``KEX_CMD`` write
+     - Neither bit is set, or ``RELEASE`` alone while there is no read slot
+     - no
+
+``REFUSED`` counts the refused writes to ``KEX_TX_DATA`` and ``KEX_SEND`` and sets
+``KEX_ALARM.REFUSED``. Other refused accesses in the window are not counted.
+
+.. list-table:: ``KEX_ALARM``
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Field
+     - Set by
+   * - 0
+     - ``RX_MSG``
+     - A receive slot became ``READY``
+   * - 1
+     - ``TX_FREED``
+     - A transmit slot left ``QUEUED``, ``READY`` or ``WIRE`` for ``FREE``
+   * - 2
+     - ``DROP_FCS``
+     - Each count of ``KEX_CNT_DROP_FCS``
+   * - 3
+     - ``DROP_LEN``
+     - Each count of ``KEX_CNT_DROP_LEN``
+   * - 4
+     - ``DROP_REPLAY``
+     - Each count of ``KEX_CNT_DROP_REPLAY``
+   * - 5
+     - ``DROP_TAG``
+     - Each count of ``KEX_CNT_DROP_TAG``
+   * - 6
+     - ``DROP_OVERRUN``
+     - Each count of ``KEX_CNT_DROP_OVERRUN``
+   * - 7
+     - ``DROP_ABORT``
+     - Each count of ``KEX_CNT_DROP_ABORT``
+   * - 8
+     - ``DROP_ECC``
+     - Each count of ``KEX_CNT_RX_DROP_ECC`` or ``KEX_CNT_TX_DROP_ECC``
+   * - 9
+     - ``DROP_KEY``
+     - Each count of ``KEX_CNT_RX_DROP_KEY``
+   * - 10
+     - ``UNDERRUN``
+     - Each count of ``KEX_CNT_UNDERRUN``
+   * - 11
+     - ``ECC_SINGLE``
+     - Each count of ``KEX_CNT_ECC_CORR``
+   * - 12
+     - ``ECC_DOUBLE``
+     - Each count of ``KEX_CNT_ECC_UNCORR``
+   * - 13
+     - ``REFUSED``
+     - Each count of ``KEX_CNT_REFUSED``
+   * - 14
+     - ``TX_LOST``
+     - Each count of ``KEX_CNT_TX_LOST``
+
+``KEX_ALARM`` bits are events, set in the ``pclk`` cycle of the event and cleared by writing 1. A bit
+set again in the cycle of its clear stays set. ``KEX_IRQ_EN`` holds bits 14:0. ``irq`` is also high
+while any bit of ``KEX_ALARM & KEX_IRQ_EN`` is set, one ``pclk`` cycle after it is.
+
+The channel counters live in ``pclk``. Each is 32 bits wide and saturates at 0xFFFFFFFF. They are
+copied into their part of the snapshot bank in the ``pclk`` cycle in which ``CMD`` ``SNAPSHOT`` or
+``SNAPSHOT_CLEAR`` is accepted, which is a few cycles before the datapath counters are copied in
+``clk``. ``SNAPSHOT_CLEAR`` restarts them from zero in that cycle, and the increment of that cycle lands
+in the new count. Their bank is read at any time, since it is already complete when the command is
+accepted.
+
+.. list-table:: Channel counters
+   :header-rows: 1
+   :widths: 10 28 62
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x480
+     - ``KEX_CNT_TX_SENT``
+     - Messages whose closing flag was taken by the crossing
+   * - 0x484
+     - ``KEX_CNT_RX_ACCEPTED``
+     - Received messages that became ``READY``
+   * - 0x488
+     - ``KEX_CNT_DROP_FCS``
+     - Frames with a bad FCS
+   * - 0x48C
+     - ``KEX_CNT_DROP_LEN``
+     - Frames too short, with a bad length field, or longer or shorter than their length field
+   * - 0x490
+     - ``KEX_CNT_DROP_REPLAY``
+     - Messages dropped by the replay filter at the closing flag or by the floor step at tag pass
+   * - 0x494
+     - ``KEX_CNT_DROP_TAG``
+     - Messages whose tag failed
+   * - 0x498
+     - ``KEX_CNT_DROP_OVERRUN``
+     - Frames that started with no free receive slot
+   * - 0x49C
+     - ``KEX_CNT_DROP_ABORT``
+     - Frames ended by an abort, a gap or ``RX_EN`` cleared
+   * - 0x4A0
+     - ``KEX_CNT_RX_DROP_ECC``
+     - Receive jobs that read an uncorrectable word
+   * - 0x4A4
+     - ``KEX_CNT_RX_DROP_KEY``
+     - Receive messages dropped by a receive channel load or a zeroize, or closed with no receive key
+   * - 0x4A8
+     - ``KEX_CNT_TX_DROP_ECC``
+     - Transmit messages dropped because their job or the framer read an uncorrectable word
+   * - 0x4AC
+     - ``KEX_CNT_TX_LOST``
+     - Transmit messages lost to ``TX_EN`` cleared, the crossing going down or a zeroize
+   * - 0x4B0
+     - ``KEX_CNT_UNDERRUN``
+     - Frames in which the datapath side found its channel buffer empty
+   * - 0x4B4
+     - ``KEX_CNT_ECC_CORR``
+     - Slot RAM reads with a corrected error, by any reader
+   * - 0x4B8
+     - ``KEX_CNT_ECC_UNCORR``
+     - Slot RAM reads with an uncorrectable error, by any reader
+   * - 0x4BC
+     - ``KEX_CNT_REFUSED``
+     - Refused ``KEX_TX_DATA`` writes and ``KEX_SEND`` writes
+
 Resets
 ~~~~~~
 
@@ -1241,6 +1763,10 @@ reset of one domain alone does.
      - ``TCM_CTRLk``, ``SM_TTI_CTRL``, ``PM_TTI_CTRL``, ``TTI_ADDR``, ``TTI_WDATA``, ``TTI_RDATA``,
        the TCM and trail trace alarms and enables return to zero. The tables, valid bits and levels
        are kept
+   * - Key-exchange channel
+     - Registers, keys, sequence numbers, floor, slots and counters kept. The frame on the line in each
+       direction is lost, as the specification's section on the channel gives
+     - Everything cleared, keys included. The datapath side sends flags until the crossing is back
 
 The block takes each reset release on the second edge of that domain's clock. ``DP_READY`` clears as
 soon as ``rst_n`` asserts and sets on the second ``pclk`` edge after both resets have been released

@@ -56,6 +56,42 @@
 #define KD_REG_TCM_ALARM5      0x290u
 #define KD_REG_TCM_ALARM6      0x294u
 
+/* Key-exchange channel */
+#define KD_REG_KEX_CTRL             0x400u
+#define KD_REG_KEX_TX_ID            0x404u
+#define KD_REG_KEX_RX_ID            0x408u
+#define KD_REG_KEX_CMD              0x40Cu
+#define KD_REG_KEX_SEND             0x410u
+#define KD_REG_KEX_TX_DATA          0x414u
+#define KD_REG_KEX_RX_DATA          0x418u
+#define KD_REG_KEX_STATUS           0x41Cu
+#define KD_REG_KEX_RX_INFO          0x420u
+#define KD_REG_KEX_RX_SEQ_LO        0x424u
+#define KD_REG_KEX_RX_SEQ_HI        0x428u
+#define KD_REG_KEX_TX_SEQ_LO        0x42Cu
+#define KD_REG_KEX_TX_SEQ_HI        0x430u
+#define KD_REG_KEX_RX_FLOOR_LO      0x434u
+#define KD_REG_KEX_RX_FLOOR_HI      0x438u
+#define KD_REG_KEX_SLOTS            0x43Cu
+#define KD_REG_KEX_ALARM            0x440u
+#define KD_REG_KEX_IRQ_EN           0x444u
+#define KD_REG_KEX_CNT_TX_SENT      0x480u
+#define KD_REG_KEX_CNT_RX_ACCEPTED  0x484u
+#define KD_REG_KEX_CNT_DROP_FCS     0x488u
+#define KD_REG_KEX_CNT_DROP_LEN     0x48Cu
+#define KD_REG_KEX_CNT_DROP_REPLAY  0x490u
+#define KD_REG_KEX_CNT_DROP_TAG     0x494u
+#define KD_REG_KEX_CNT_DROP_OVERRUN 0x498u
+#define KD_REG_KEX_CNT_DROP_ABORT   0x49Cu
+#define KD_REG_KEX_CNT_RX_DROP_ECC  0x4A0u
+#define KD_REG_KEX_CNT_RX_DROP_KEY  0x4A4u
+#define KD_REG_KEX_CNT_TX_DROP_ECC  0x4A8u
+#define KD_REG_KEX_CNT_TX_LOST      0x4ACu
+#define KD_REG_KEX_CNT_UNDERRUN     0x4B0u
+#define KD_REG_KEX_CNT_ECC_CORR     0x4B4u
+#define KD_REG_KEX_CNT_ECC_UNCORR   0x4B8u
+#define KD_REG_KEX_CNT_REFUSED      0x4BCu
+
 /* Snapshot bank */
 #define KD_REG_CNT_FEC_CORR         0x100u
 #define KD_REG_CNT_FEC_UNCORR       0x104u
@@ -109,7 +145,7 @@
 
 /* Fixed values */
 #define KD_ID_VALUE            0x4B444F54u
-#define KD_VERSION_VALUE       0x00010001u
+#define KD_VERSION_VALUE       0x00010002u
 
 /* Reset values */
 #define KD_CTRL_RESET          0x00000004u
@@ -148,6 +184,7 @@
 #define KD_CMD_KEY_DIR_RX      (1u << 8)
 #define KD_CMD_KEY_SLOT(s)     ((unsigned)(s) << 9)
 #define KD_CMD_DM_START        (1u << 10)
+#define KD_CMD_KEY_CHAN        (1u << 11)
 #define KD_CMD_DM_LEVEL_MASK   0x00007000u
 #define KD_CMD_DM_LEVEL_SHIFT  12
 
@@ -168,6 +205,11 @@
 #define KD_INJ_TCM_BIP_MASK    0x0007E000u
 #define KD_INJ_TCM_BIP_SHIFT   13
 #define KD_INJ_TCM_BIP(k)      (1u << (12u + (k)))
+#define KD_INJ_KEX_TAG         (1u << 19)
+#define KD_INJ_KEX_TX_ECC_SINGLE (1u << 20)
+#define KD_INJ_KEX_TX_ECC_DOUBLE (1u << 21)
+#define KD_INJ_KEX_RX_ECC_SINGLE (1u << 22)
+#define KD_INJ_KEX_RX_ECC_DOUBLE (1u << 23)
 
 /* STATUS */
 #define KD_ST_LANE_ALIGN       (1u << 0)
@@ -291,5 +333,78 @@
 #define KD_TTIAL_TIM_SHIFT     0
 #define KD_TTIAL_ECC_SINGLE    (1u << 8)
 #define KD_TTIAL_ECC_DOUBLE    (1u << 9)
+
+/* KEX_CTRL */
+#define KD_KEX_CTRL_TX_EN      (1u << 0)
+#define KD_KEX_CTRL_RX_EN      (1u << 1)
+
+/* KEX_CMD */
+#define KD_KEX_CMD_RELEASE     (1u << 0)
+#define KD_KEX_CMD_ZEROIZE     (1u << 1)
+
+/* KEX_SEND, KEX_RX_INFO */
+#define KD_KEX_MAX_LEN         256u
+#define KD_KEX_SEND_LEN_MASK   0x000001FFu
+#define KD_KEX_SEND_LEN_SHIFT  0
+#define KD_KEX_SEND_TYPE_MASK  0x00FF0000u
+#define KD_KEX_SEND_TYPE_SHIFT 16
+#define KD_KEX_INFO_LEN_MASK   0x000001FFu
+#define KD_KEX_INFO_LEN_SHIFT  0
+#define KD_KEX_INFO_TYPE_MASK  0x00FF0000u
+#define KD_KEX_INFO_TYPE_SHIFT 16
+#define KD_KEX_INFO_VALID      (1u << 31)
+
+/* KEX_STATUS */
+#define KD_KEX_ST_FILL         (1u << 0)
+#define KD_KEX_ST_FILL_SLOT_MASK  0x00000006u
+#define KD_KEX_ST_FILL_SLOT_SHIFT 1
+#define KD_KEX_ST_TX_QUEUED_MASK  0x00000070u
+#define KD_KEX_ST_TX_QUEUED_SHIFT 4
+#define KD_KEX_ST_RX_READY     (1u << 8)
+#define KD_KEX_ST_RX_COUNT_MASK   0x00000E00u
+#define KD_KEX_ST_RX_COUNT_SHIFT  9
+#define KD_KEX_ST_RX_DAMAGED   (1u << 12)
+#define KD_KEX_ST_TX_KEY_VALID (1u << 13)
+#define KD_KEX_ST_RX_KEY_VALID (1u << 14)
+#define KD_KEX_ST_TX_KEY_BUSY  (1u << 15)
+#define KD_KEX_ST_RX_KEY_BUSY  (1u << 16)
+#define KD_KEX_ST_ZEROIZE_BUSY (1u << 17)
+#define KD_KEX_ST_ENGINE_BUSY  (1u << 18)
+#define KD_KEX_ST_TX_ON_WIRE   (1u << 19)
+#define KD_KEX_ST_LINE_READY   (1u << 20)
+
+/* KEX_SLOTS: transmit slot i and receive slot i, and their state codes */
+#define KD_KEX_SLOTS_N         4u
+#define KD_KEX_SLOT_MASK       0x7u
+#define KD_KEX_SLOT_TX_SHIFT(i) (4u * (i))
+#define KD_KEX_SLOT_RX_SHIFT(i) (16u + 4u * (i))
+#define KD_KEX_TX_FREE         0u
+#define KD_KEX_TX_FILL         1u
+#define KD_KEX_TX_QUEUED       2u
+#define KD_KEX_TX_READY        3u
+#define KD_KEX_TX_WIRE         4u
+#define KD_KEX_RX_FREE         0u
+#define KD_KEX_RX_STORE        1u
+#define KD_KEX_RX_QUEUED       2u
+#define KD_KEX_RX_READY        3u
+#define KD_KEX_RX_READ         4u
+
+/* KEX_ALARM, KEX_IRQ_EN */
+#define KD_KEX_AL_RX_MSG       (1u << 0)
+#define KD_KEX_AL_TX_FREED     (1u << 1)
+#define KD_KEX_AL_DROP_FCS     (1u << 2)
+#define KD_KEX_AL_DROP_LEN     (1u << 3)
+#define KD_KEX_AL_DROP_REPLAY  (1u << 4)
+#define KD_KEX_AL_DROP_TAG     (1u << 5)
+#define KD_KEX_AL_DROP_OVERRUN (1u << 6)
+#define KD_KEX_AL_DROP_ABORT   (1u << 7)
+#define KD_KEX_AL_DROP_ECC     (1u << 8)
+#define KD_KEX_AL_DROP_KEY     (1u << 9)
+#define KD_KEX_AL_UNDERRUN     (1u << 10)
+#define KD_KEX_AL_ECC_SINGLE   (1u << 11)
+#define KD_KEX_AL_ECC_DOUBLE   (1u << 12)
+#define KD_KEX_AL_REFUSED      (1u << 13)
+#define KD_KEX_AL_TX_LOST      (1u << 14)
+#define KD_KEX_AL_ALL          0x00007FFFu
 
 #endif
