@@ -138,8 +138,12 @@ For example word 204 starts row 3, and column 12 of row 3 is byte 11 of word 204
      - RS parity
      - Generated
      - Used; zero to the client
+   * - 4, 1-4
+     - GCC1, GCC2
+     - Passed, or the key-exchange channel with ``TX_EN``
+     - Passed, or taken by the key-exchange channel with ``RX_EN`` (zero to the client)
    * - Other ODU overhead
-     - TCM ACT, FTFL, GCC1/2, APS, EXP
+     - TCM ACT, FTFL, APS, EXP
      - Passed
      - Passed
 
@@ -1259,6 +1263,657 @@ A window command refused during the reset and its release follows the register m
 returns a transmit or expected byte as it was written before the reset with ``VALID`` 0, and 00 with
 ``VALID`` 0 from the accepted table. The first ``TTI_READ`` accepted after a management reset returns
 the byte and its valid bit unchanged by the reset.
+
+Key-exchange channel
+--------------------
+
+The block carries an authenticated message channel in GCC1 and GCC2, over which the software at the
+two ends runs its key agreement. The channel is a datagram service. A message of 1 to 256 bytes with
+an 8-bit type arrives whole, authenticated and decrypted, at most once and in the order it was sent,
+or not at all, and every loss is counted at one end or the other. Retransmission and the agreement
+itself are left to software. The keys that the agreement yields are loaded into the traffic key slots
+through the usual registers, so the channel adds nothing to the traffic path.
+
+The channel unit runs in ``pclk``. It holds four message slots per direction, one AES-256-GCM engine
+shared by both directions, a framer and a deframer. The datapath side only inserts and extracts four
+bytes a frame, and one 32-bit word crosses between the two clock domains in each direction per frame.
+The registers are in the register map (`Channel registers`_).
+
+GCC bytes
+~~~~~~~~~
+
+GCC1 and GCC2 are row 4, columns 1-4, which are bytes 0-3 of word 306 of every frame. Each direction
+has its own enable in ``KEX_CTRL``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Enable
+     - Clear
+     - Set
+   * - ``TX_EN``
+     - The client's four bytes pass to the line, as in release 1.0
+     - The four bytes come from the channel and the client's bytes are dropped
+   * - ``RX_EN``
+     - The four received bytes pass to the client, as in release 1.0
+     - The four bytes go to the channel and the client gets zeros there
+
+GCC bytes are in neither the AAD of the security layer nor any BIP-8 area (SM, PM and TCM BIP-8
+cover columns 15-3824), so the channel never changes a traffic tag or a BIP-8 and needs no secure
+mode. An enable takes effect at a frame boundary. All four bytes of a frame come from one source.
+
+On transmit the four bytes of a frame are the next 32-bit word of the framer, byte 0 in bits 31:24
+going first. On receive the four bytes of a frame reach the deframer as one word, or as a gap when
+the frame was not qualified or any of its four bytes sits in an uncorrectable codeword. A qualified
+frame is one whose words 0, 102 and 204 are in frame, in multiframe and lane-aligned, and whose FAS
+and the next frame's FAS are right, as for the TCM fields (see `Qualification`_). The word of a gap
+is never used.
+
+Wire format
+~~~~~~~~~~~
+
+Each direction is a byte stream, four bytes a frame, framed as octet-synchronous HDLC after RFC 1662
+(PPP in HDLC-like framing). Flags (0x7E) separate frames, and inside a frame every 0x7E or 0x7D is
+sent as 0x7D followed by the byte XOR 0x20. No other byte is escaped. The sequence 0x7D 0x7E is an
+abort. An idle transmitter sends flags.
+
+.. list-table:: Frame, before stuffing
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0
+     - Type
+     - ``KEX_SEND.TYPE``
+   * - 1
+     - Reserved
+     - 0x00
+   * - 2-3
+     - Length
+     - Payload length ``n``, 1 to 256, big-endian
+   * - 4-11
+     - Sequence number
+     - 64 bits, big-endian
+   * - 12 to 11+n
+     - Ciphertext
+     - ``n`` bytes
+   * - 12+n to 27+n
+     - Tag
+     - 16 bytes, byte 0 first
+   * - 28+n to 31+n
+     - FCS
+     - FCS-32
+
+The FCS is the FCS-32 of RFC 1662 over the header, ciphertext and tag: initial value 0xFFFFFFFF,
+reflected polynomial 0xEDB88320, bytes fed least significant bit first, and the result complemented
+and sent least significant byte first. For example the bytes of the ASCII string "123456789" give
+0xCBF43926, sent as 26 39 F4 CB. A receiver that runs the same register over the FCS bytes as well
+ends with 0xDEBB20E3 for a good frame.
+
+The framer sends a message as its opening flag, the stuffed bytes 0 to 31+n, and its closing flag.
+When another message is ready by the time its closing flag is sent, that flag is also the opening flag
+of the next message, so exactly one flag lies between queued messages and a full queue fills every
+frame's four bytes. Otherwise flags follow until the next message starts. A message that becomes
+ready while the framer sends idle flags starts in the first or second word the framer builds after
+that, at any byte position, always after at least one flag.
+
+A message of ``n`` bytes is ``32 + n`` bytes before stuffing and at most ``2 (32 + n) + 1`` on the wire
+with its flag. A 256-byte message is 288 bytes before stuffing and at most 577 on the wire, so it takes
+73 to 145 frames. The smallest message takes 9 to 17 frames.
+
+Message protection
+~~~~~~~~~~~~~~~~~~
+
+Every message is one AES-256-GCM message under the channel key of its direction. The result is
+standard GCM with a 96-bit IV, so any GCM implementation (OpenSSL's ``EVP_aes_256_gcm``, for example)
+reproduces the ciphertext and tag from the key, IV, header and plaintext.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Definition
+   * - Key
+     - The transmit channel key at the sender and the receive channel key at the receiver, each loaded
+       through the key staging with its own load command (see `Channel key loads`_)
+   * - IV
+     - ``KEX_TX_ID`` at the sender, ``KEX_RX_ID`` at the receiver, followed by the 64-bit sequence
+       number, big-endian. The identifier is taken when the message's job starts
+   * - J0 and counter blocks
+     - ``J0 = IV || 0x00000001``. Payload block ``b`` (0 to 15) uses ``IV || (2 + b)``
+   * - AAD
+     - The 12-byte header as sent
+   * - Tag
+     - ``GHASH(H, AAD, C) XOR E(K, J0)``, all 16 bytes, with ``H = E(K, 0)``
+
+The two ends must set ``KEX_RX_ID`` of one to ``KEX_TX_ID`` of the other. Each direction has its own
+key, so an IV is never used under one key by both ends, even with equal identifiers. The receiver does
+not check the reserved header byte itself, since the tag covers it. An ``INJECT`` of ``KEX_TAG``
+inverts bit 0 of tag byte 0 of the first message whose transmit job completes after the write was
+accepted. The FCS is computed over the inverted tag, so the far end drops the message by its tag.
+
+Sequence numbers and the replay floor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transmit sequence number is set by a transmit channel key load from ``LOAD_CTR`` and read in
+``KEX_TX_SEQ``. Each accepted ``KEX_SEND`` gives the message the current value and steps it by one,
+also for a message that is later lost. A send while the value is all ones is refused, so the number
+never wraps and the last message under a key carries 0xFFFFFFFF_FFFFFFFE. For example, after a load
+with ``LOAD_CTR`` = 5 the first message carries 5 and ``KEX_TX_SEQ`` reads 6.
+
+The receive floor is set by a receive channel key load from ``LOAD_CTR`` and read in
+``KEX_RX_FLOOR``. A message is accepted only with a sequence number above the floor, and it is checked
+twice:
+
+- At the closing flag of a frame whose length and FCS are good, the frame is dropped as a replay if
+  its sequence number is at most the larger of the floor and the sequence numbers of every receive job
+  queued or running. This is an early filter only.
+- When a receive job finds its tag equal, the sequence number is compared with the floor and, if it
+  is above, written as the new floor in the same cycle. Otherwise the message is dropped as a replay.
+  Only then is the message decrypted.
+
+Receive jobs run in the order their frames closed, so two messages queued together can never both
+pass out of order, and the floor moves only on a passing tag, so a forged or corrupted frame can cost
+at most its own message. For example, with the floor at 6 the far end sends messages 7 and 8, and
+message 7 is corrupted on the line and dropped by its FCS. A recorded copy of message 7 that closes
+after message 8's closing flag while message 8's job is still queued is dropped by the early filter
+(7 is at most 8). A copy that closes before message 8 is accepted, since message 7 was never
+delivered, and message 8 then passes as well. A copy of message 8 after it passed is dropped at once
+against the floor of 8.
+
+To load a sender, software must give a starting number above every number used before under the same
+key, and to load a receiver a floor below the sender's first number. A management reset clears both
+values, so software that wants to reuse a key keeps its own record of ``KEX_TX_SEQ`` and
+``KEX_RX_FLOOR``.
+
+Sending
+~~~~~~~
+
+Software fills a transmit slot through ``KEX_TX_DATA`` and commits it with ``KEX_SEND``. Every slot
+has a state, shown in ``KEX_SLOTS``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - State
+     - Entered when
+     - Left when
+   * - ``FREE``
+     - Reset, zeroize, or the message left the slot
+     - It becomes the fill slot
+   * - ``FILL``
+     - There is no fill slot and this is the lowest-numbered free slot (in the next cycle)
+     - ``KEX_SEND`` is accepted
+   * - ``QUEUED``
+     - ``KEX_SEND`` accepted, transmit job queued
+     - The job completes (``READY``) or reads an uncorrectable word (``FREE``)
+   * - ``READY``
+     - Ciphertext and tag are complete
+     - The framer starts the message (``WIRE``)
+   * - ``WIRE``
+     - The framer built the first word that holds a byte of the message
+     - The word with its closing flag is taken by the crossing, or the message is dropped or lost
+       (``FREE``)
+
+Each ``KEX_TX_DATA`` write puts four bytes into the fill slot at the next word address, starting from
+word 0 when the slot became the fill slot. Byte ``4w + k`` of the message is byte ``k`` of word ``w``,
+in bits 31-8k:24-8k. ``KEX_SEND`` gives the length and type, takes the sequence number, queues the
+transmit job, and the next free slot becomes the fill slot in the cycle after. Bytes of the written
+words beyond the length, and words beyond them, are never sent. There is no way to restart a fill
+other than sending it or a zeroize. The refusals of both registers, each counted in
+``KEX_CNT_REFUSED``, are listed with the registers.
+
+The transmit job encrypts the slot in place and computes the tag, and the slot turns ``READY``.
+Messages go on the wire in the order of their sends. A message counts in ``KEX_CNT_TX_SENT``, and its
+slot is freed with the ``TX_FREED`` alarm, in the cycle in which the crossing takes the word that
+holds its closing flag. For example, to send the five bytes 01 02 03 04 05 of type 0x21, software
+writes 0x01020304 and 0x05000000 (the last three bytes are ignored) to ``KEX_TX_DATA`` and 0x00210005
+to ``KEX_SEND``.
+
+Every accepted send ends in exactly one of ``KEX_CNT_TX_SENT``, ``KEX_CNT_TX_DROP_ECC`` and
+``KEX_CNT_TX_LOST``, unless a management reset clears the counters first. A message counted as sent has
+left the channel unit, but its last two words can still be lost in the datapath side by a datapath
+reset or ``TX_EN`` cleared, and the far end then drops what it received.
+
+Receiving
+~~~~~~~~~
+
+The deframer takes the lowest-numbered free receive slot at the first byte of a frame and writes the
+payload there as it arrives, while the header and tag are kept in registers beside the slot. The write
+address is bounded by the header's length, so a frame never writes outside its slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - State
+     - Entered when
+     - Left when
+   * - ``FREE``
+     - Reset, zeroize, ``RELEASE``, or the frame or job was dropped
+     - A frame starts
+   * - ``STORE``
+     - The first byte after a flag arrives and this is the lowest-numbered free slot
+     - The frame closes and passes the checks at the closing flag (``QUEUED``), or is dropped
+   * - ``QUEUED``
+     - Receive job queued
+     - The job passes and has decrypted the whole message (``READY``), or the message is dropped
+   * - ``READY``
+     - Plaintext complete, counted in ``KEX_CNT_RX_ACCEPTED`` with the ``RX_MSG`` alarm
+     - It is the oldest ``READY`` slot and there is no read slot (``READ``)
+   * - ``READ``
+     - It became the read slot
+     - ``RELEASE`` (``FREE``)
+
+Messages become ``READY`` in the order their frames closed, and the read slot is always the oldest of
+them, so software reads messages in the order they were sent. A receive job hashes the stored
+ciphertext, compares the tag, takes the floor step and only then decrypts in place. Software therefore
+never sees plaintext of a message that failed its tag, and a message is visible (``KEX_RX_INFO``,
+``KEX_RX_SEQ`` and the data) only once it is ``READY``.
+
+``KEX_RX_DATA`` returns the prefetch register, which holds the next word of the read slot, and
+starts the prefetch of the word after. The prefetch of word 0 starts when the slot becomes the read
+slot. Every read returns the next word, at any APB rate, and the first access after a ``RELEASE``
+already finds the next ``READY`` message, if there is one, in ``KEX_RX_INFO``, ``KEX_RX_SEQ`` and
+``KEX_RX_DATA``. Reads past the last word of the message (word ``(n - 1) / 4``) return zero without
+error and read no RAM. Bytes of the last word beyond the length hold values that are not specified and
+must be ignored. A read with no read slot is refused. For example, for a 5-byte message software
+reads ``KEX_RX_INFO``, two words from ``KEX_RX_DATA`` and writes 0x00000001 to ``KEX_CMD``.
+
+Every frame with at least one byte between two flags that the deframer sees ends in exactly one of
+``KEX_CNT_RX_ACCEPTED`` and the receive drop counters, unless a management reset clears the counters
+first.
+
+Receive drops
+~~~~~~~~~~~~~
+
+A frame is the bytes between two flags, counted after unstuffing. Two flags in a row are not a frame
+and count nothing. The deframer hunts for a flag, counting nothing, after a reset, after ``RX_EN``
+sets, after a gap and after every drop that is made before the closing flag. Bytes are unstuffed as in
+RFC 1662: 0x7D followed by any byte other than 0x7E gives that byte XOR 0x20. A 0x7E always ends a
+frame, also as the second byte of an abort, and opens the next one.
+
+A frame or message is dropped by the first of these rules that it meets and is counted once. Where
+two rules meet it in the same cycle, the higher row wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Condition
+     - Taken at
+     - Counter
+   * - No receive slot was free at the first byte, whatever else is wrong with the frame
+     - Whatever ends the frame
+     - ``DROP_OVERRUN``
+   * - The frame started while ``ZEROIZE_BUSY`` was set
+     - The flag, abort or gap that ends it
+     - ``RX_DROP_KEY``
+   * - An abort (0x7D 0x7E) or a gap inside the frame, or ``RX_EN`` cleared during it
+     - That abort, gap or clear
+     - ``DROP_ABORT``
+   * - A receive channel load is installed, or a zeroize accepted, while the frame is in the deframer
+     - That cycle
+     - ``RX_DROP_KEY``
+   * - Length field 0 or above 256
+     - Byte 3
+     - ``DROP_LEN``
+   * - A byte other than a flag after byte ``31 + n``
+     - That byte
+     - ``DROP_LEN``
+   * - The closing flag after 1 to 32 bytes, or after fewer than ``32 + n`` bytes
+     - The closing flag
+     - ``DROP_LEN``
+   * - Bad FCS
+     - The closing flag
+     - ``DROP_FCS``
+   * - No receive key has been installed since the last reset or zeroize
+     - The closing flag
+     - ``RX_DROP_KEY``
+   * - Sequence number at most the larger of the floor and the queued or running receive jobs' numbers
+     - The closing flag
+     - ``DROP_REPLAY``
+   * - The queued job is dropped by a receive channel load or a zeroize
+     - The install or the zeroize
+     - ``RX_DROP_KEY``
+   * - The job reads an uncorrectable word
+     - That read
+     - ``RX_DROP_ECC``
+   * - Tag mismatch
+     - The tag compare
+     - ``DROP_TAG``
+   * - Sequence number not above the floor at the floor step
+     - The tag compare
+     - ``DROP_REPLAY``
+
+The counters are the ``KEX_CNT_`` registers of the same names, and each count sets the alarm bit of
+the register map. A frame dropped before its closing flag is discarded up to the next flag. A dropped
+frame or job frees its slot. An uncorrectable word met during the decrypt, after the floor step,
+still drops the message, and the floor keeps the message's number.
+
+Engine and jobs
+~~~~~~~~~~~~~~~
+
+The engine runs one job at a time for both directions, in the order the jobs were requested. There are
+three kinds: a transmit job (read the slot, encrypt it in place, compute the tag), a receive job (hash
+the ciphertext, compare the tag, take the floor step, decrypt in place) and a hash-key job that
+computes ``H`` for a newly loaded key. The queue holds every job that can be waiting (four of each
+direction and one hash-key job per direction), so no request is ever refused for want of space.
+
+A job of 256 bytes takes at most 1,000 ``pclk`` cycles when no other user takes the slot RAM port of its
+direction. The engine uses the port only in cycles that no
+other user takes, so APB traffic and the framer or deframer can stretch a job. With both at their
+highest rates on the same port, a 256-byte job takes at most 2,000 cycles. A job that has started is
+never abandoned except by a zeroize, and the job ends at once, writing nothing more, when it reads an
+uncorrectable word.
+
+Rates and the slot RAM port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel needs ``pclk`` at 25 MHz or more. A frame lasts 1.168 us, and the channel moves four bytes
+a frame each way, about 27.4 Mbit/s before framing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - ``pclk`` 25 MHz
+     - ``pclk`` 100 MHz
+   * - One frame, ``pclk`` cycles
+     - 29.2
+     - 116.8
+   * - 256-byte message on the wire, 73 to 145 frames, ``pclk`` cycles
+     - 2,132 to 4,234
+     - 8,526 to 16,936
+   * - 1-byte message on the wire, 9 to 17 frames, ``pclk`` cycles
+     - 263 to 496
+     - 1,051 to 1,986
+   * - 256-byte job with the port otherwise idle, ``pclk`` cycles
+     - at most 1,000
+     - at most 1,000
+
+A 256-byte message takes longer on the wire than a job of each direction together, so at the bound the
+engine keeps up with both directions at full load. Each direction has one slot RAM with one port, and
+four bytes move per access. The users of a port and their worst-case shares are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Priority
+     - User
+     - Most port cycles taken
+   * - 1
+     - Framer (transmit) or deframer (receive)
+     - One a frame, so one in 29.2 cycles at 25 MHz
+   * - 2
+     - APB, ``KEX_TX_DATA`` writes on transmit, ``KEX_RX_DATA`` prefetch on receive
+     - One in two cycles, since an APB transfer takes at least two
+   * - 3
+     - Engine
+     - Every cycle the others leave
+   * - Alone
+     - Zeroize overwrite
+     - Every cycle while it runs, and the others are stopped
+
+The framer and deframer never wait for the port, so the line is never starved by software or the
+engine. APB accesses keep zero wait states, since a write and the prefetch may be
+served a cycle late without being seen. A ``KEX_SEND`` in the access after the last ``KEX_TX_DATA``
+write sends that word.
+
+Channel key loads
+~~~~~~~~~~~~~~~~~
+
+A channel key is staged in ``KEY0`` to ``KEY7`` like a traffic key and moved by ``CMD`` with
+``KEY_LOAD`` and ``KEY_CHAN`` set, ``KEY_DIR`` naming the direction and ``LOAD_CTR`` giving the
+transmit sequence number or the receive floor. The load acts in ``pclk`` in the cycle in which it is
+accepted, clears the staging and ``LOAD_CTR`` there, and leaves the traffic key slots alone. Its
+refusals are in the register map's section on commands. A key can be used only after its hash key
+``H`` is computed, which is a job of the engine queued with the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Load
+     - What happens
+   * - Transmit
+     - In the cycle of the load the key is installed, ``KEX_TX_SEQ`` takes ``LOAD_CTR``,
+       ``TX_KEY_VALID`` clears and ``TX_KEY_BUSY`` sets. The hash-key job is queued behind the jobs
+       already waiting. At its end ``TX_KEY_VALID`` sets and ``TX_KEY_BUSY`` clears. Sends are refused
+       in between
+   * - Receive
+     - ``RX_KEY_BUSY`` sets at once and the load waits until the engine is between jobs, so a running
+       job completes under the old key and the old floor. Then, in one cycle, every queued receive job
+       and the frame in the deframer are dropped and counted in ``KEX_CNT_RX_DROP_KEY``, the key is
+       installed, ``KEX_RX_FLOOR`` takes ``LOAD_CTR`` and ``RX_KEY_VALID`` clears. The hash-key job
+       runs next, ahead of any queued transmit job, and at its end ``RX_KEY_VALID`` sets and
+       ``RX_KEY_BUSY`` clears. Messages already ``READY`` or ``READ`` are kept. Frames that close after
+       the install are queued behind the hash-key job and checked under the new key and floor
+
+A further receive load while ``RX_KEY_BUSY`` is set replaces a load that is still waiting, so only the
+last key and floor are installed. If the hash-key job has already started, the further load waits for
+its end and is installed in the same way, with a second hash-key job. A receive load accepted while
+``ZEROIZE_BUSY`` is set waits until the zeroize is done. A transmit load is refused while a transmit
+message is committed (``QUEUED``, ``READY`` or ``WIRE``), so it never meets a transmit job.
+
+For example, to start both directions with the first message numbered 1, software stages the transmit
+key, writes 1 to ``LOAD_CTR_LO`` and 0 to ``LOAD_CTR_HI`` and writes 0x00000804 to ``CMD``, then
+stages the receive key, writes 0 to both halves of ``LOAD_CTR`` and writes 0x00000904 to ``CMD``, and
+waits for ``TX_KEY_VALID`` and ``RX_KEY_VALID``.
+
+Zeroize
+~~~~~~~
+
+A channel zeroize is started by ``CMD`` ``ZEROIZE``, when that command is accepted, or by ``KEX_CMD``
+``ZEROIZE``, which is never refused. In the cycle in which it is accepted:
+
+- the framer, deframer and engine stop, and none of them writes anything more
+- both channel keys and hash keys, the engine's round key, state, counter block, GHASH operand,
+  accumulator and tag registers, ``KEX_TX_SEQ`` and ``KEX_RX_FLOOR`` are cleared, and
+  ``TX_KEY_VALID``, ``RX_KEY_VALID``, ``TX_KEY_BUSY`` and ``RX_KEY_BUSY`` clear
+- a receive load still waiting, the job queue and every pending channel injection are dropped
+- every slot turns ``FREE`` and ``ZEROIZE_BUSY`` sets
+
+The messages in the slots are counted as follows. A transmit message in ``QUEUED``, ``READY`` or
+``WIRE`` counts in ``KEX_CNT_TX_LOST``, and the one on the wire is ended on the line by an abort. Each
+receive message in ``QUEUED`` and the frame in the deframer count in ``KEX_CNT_RX_DROP_KEY``. Messages
+in ``READY`` or ``READ`` were already counted as accepted and are discarded without a count.
+
+Every row of both slot RAMs is then overwritten with zero data and valid check bits, and
+``ZEROIZE_BUSY`` clears at most 300 cycles after the zeroize was accepted. Slot 0 becomes the fill slot
+in the cycle after. While ``ZEROIZE_BUSY`` is set there is no fill slot or read slot, the framer sends
+flags after the abort, and a frame that starts is dropped at its end. A further zeroize while
+``ZEROIZE_BUSY`` is set starts the overwrite again. ``KEX_CTRL``, ``KEX_TX_ID``, ``KEX_RX_ID``,
+``KEX_IRQ_EN``, the alarms and the counters are kept. A zeroize clears the receive key, so until the
+next receive load every frame that passes its length and FCS is dropped as a key drop.
+
+Memory errors and injection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slot RAM row holds four bytes as two (22,16) SECDED words, bytes 0 and 1 in the high word. Every read
+is checked. A single error is corrected and counted in ``KEX_CNT_ECC_CORR``, and a double error counts
+in ``KEX_CNT_ECC_UNCORR``, once per read, whoever reads. A transmit job reads each word of its message
+once and writes it back, the framer reads each word once, a receive job reads each word twice (hash,
+then decrypt) and writes it back, and the prefetch reads each word once. Words beyond the message's
+last word are never read. A double error is never passed on as good data:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reader
+     - Outcome of an uncorrectable word
+   * - Transmit job
+     - The job ends, the message is dropped and counted in ``KEX_CNT_TX_DROP_ECC``, and the slot is
+       freed. Its sequence number is not reused
+   * - Framer
+     - The framer sends an abort in place of that word's bytes, counts ``KEX_CNT_TX_DROP_ECC`` and
+       frees the slot. The next message may start right after the abort's 0x7E
+   * - Receive job
+     - The job ends and the message is dropped and counted in ``KEX_CNT_RX_DROP_ECC``
+   * - Prefetch
+     - ``KEX_STATUS.RX_DAMAGED`` sets, at the latest when software reads that word, and stays set until
+       the ``RELEASE``. The word returned is not specified, and software discards the message
+
+The ``INJECT`` bits ``KEX_TX_ECC_SINGLE`` and ``KEX_RX_ECC_SINGLE`` invert data bit 0 of the high
+SECDED word (bit 0 of byte 1) in the next word written into that direction's RAM after the cycle in
+which the ``INJECT`` write was accepted, by any writer (``KEX_TX_DATA``, the deframer or an engine
+write-back). The ``_DOUBLE`` bits invert data bits 0 and 1 there. Both bits of one direction written
+together act as a double error, and a bit written again before its word is written gives one error.
+An injection waits as long as it takes, and a zeroize or a management reset drops it.
+
+For example, ``KEX_TX_ECC_SINGLE`` followed by a fill puts the error in the first ``KEX_TX_DATA`` word.
+The transmit job reads it corrected (one ``ECC_CORR``) and writes back clean ciphertext, and the
+message arrives. ``KEX_TX_ECC_DOUBLE`` written while a message's transmit job is queued, with no data
+port write before the job starts, lands in the job's write-back of word 0. The framer then sends the
+header and an abort, counts one ``TX_DROP_ECC`` and one ``ECC_UNCORR``, and the far end counts one
+``DROP_ABORT``.
+
+Transmit underrun
+~~~~~~~~~~~~~~~~~
+
+The datapath side keeps a buffer of two words, which the channel unit keeps full through the
+crossing. When the buffer is empty at word 306 of a frame while ``TX_EN`` is set, the datapath side
+sends four flags in that frame. It raises the underrun event, counted in ``KEX_CNT_UNDERRUN``, only
+when it has delivered at least one word since ``TX_EN`` set or since the crossing came back, so the
+frames that pass while the first words arrive are not counted. With ``pclk`` at or above its bound an
+underrun does not happen in steady traffic. The framer does not see an underrun, so a message cut by
+four flags is counted as sent, and the far end drops it by its length or FCS rules.
+
+Enables and the line side
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Outcome
+   * - ``TX_EN`` cleared
+     - The message in ``WIRE`` counts in ``KEX_CNT_TX_LOST`` and its slot is freed. The framer stops,
+       and the datapath side passes the client's bytes from the next frame in which it sees the
+       enable clear. Messages ``QUEUED`` or ``READY`` wait, and their jobs still run
+   * - ``TX_EN`` set
+     - The datapath side sends flags until the first words arrive. If a message was cut by ``TX_EN``
+       cleared or by the crossing going down, the first word starts with an abort (0x7D 0x7E)
+   * - ``RX_EN`` cleared
+     - The frame in the deframer counts in ``KEX_CNT_DROP_ABORT`` (or ``DROP_OVERRUN``, see the drop
+       rules) and its slot is freed. Queued receive jobs run on, and ``READY`` messages stay readable
+   * - ``RX_EN`` set
+     - The deframer hunts for a flag
+   * - Crossing down (``KEX_STATUS.LINE_READY`` clear)
+     - On transmit the same as ``TX_EN`` cleared, and words given to the crossing are lost. On
+       receive a gap
+   * - Crossing back
+     - The framer resumes. The first word it gives starts with an abort if a message was cut
+
+While the crossing is down, a datapath side with its copy of ``TX_EN`` set sends flags in the GCC
+bytes, never a partial message.
+
+Channel resets
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Item
+     - Datapath reset (``rst_n``) alone
+     - Management reset (``presetn``) alone
+   * - Channel registers, keys, ``KEX_TX_SEQ``, ``KEX_RX_FLOOR``
+     - Kept
+     - Cleared to their reset values, keys included
+   * - Slots and messages
+     - Kept. Only the frame on the line in each direction is lost, as below
+     - Every slot ``FREE`` and every message lost without a count. The RAM contents stay but are never
+       read, since a slot is read only after it has been written again
+   * - Transmit message in ``WIRE``
+     - The crossing goes down, so it counts in ``KEX_CNT_TX_LOST`` and its slot is freed. The first
+       word after the crossing is back starts with an abort, and queued messages follow
+     - Lost. The datapath side sends flags until the crossing is back, and then passes the client's
+       bytes, since ``TX_EN`` reads 0
+   * - Frame in the deframer
+     - Ended by a gap and counted in ``KEX_CNT_DROP_ABORT``
+     - Lost
+   * - Jobs
+     - Run on
+     - Dropped
+   * - Counters, their snapshot bank, ``KEX_ALARM``
+     - Kept. An underrun is not counted for the frames before the first word after the reset
+     - Cleared, and ``irq`` from the channel goes low
+
+The APB rules after the release of ``presetn`` are those of the register map, and the first access
+that is served sees the reset values. No channel word crosses while the datapath is in reset or held
+after it, and ``KEX_STATUS.LINE_READY`` reads clear until the crossing is back.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+APB makes one access at a time, so two register accesses never meet (a ``KEX_SEND`` and a
+``RELEASE``, for example, always come in two cycles in the order written). The other meetings and their
+outcomes are these. Where an outcome is given for one cycle, an event one cycle apart takes the order
+of the cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests in one cycle
+     - Outcome
+   * - ``KEX_SEND`` accepted and a transmit slot freed (sent, dropped or lost)
+     - The send commits the fill slot, and the new fill slot is the lowest-numbered free slot after
+       both, the slot just freed included. For example, with slot 0 in ``WIRE``, 1 the fill slot and 2
+       and 3 ``QUEUED``, a send and the closing flag of slot 0 in one cycle make slot 0 the fill slot
+   * - ``RELEASE`` accepted and a receive job passing
+     - The released slot turns ``FREE``, and the read slot becomes the oldest ``READY`` message, the one
+       that turned ``READY`` in that cycle included
+   * - ``RELEASE`` accepted and the first byte of a frame with no other free slot
+     - The deframer sees the slots as they stood before the cycle, so the frame is an overrun. A frame
+       that starts in a later cycle gets the released slot
+   * - ``KEX_TX_DATA`` write and the framer, or the ``KEX_RX_DATA`` prefetch and the deframer, on one
+       port
+     - The framer or deframer is served first and the APB side in the next free cycle. Neither is lost
+       and the APB access keeps zero wait states. ``KEX_TX_DATA`` and the deframer use different ports
+       and never meet
+   * - APB and the engine on one port
+     - APB first. The engine waits, and its job takes longer (see `Engine and jobs`_)
+   * - A closing flag and a job ending that changes the queued sequence numbers
+     - The early filter uses the jobs as they stood before the cycle, so a job that ends in that cycle
+       still counts in the maximum. A floor step in that cycle does not change the result, because the
+       stepping job's number is in the maximum already
+   * - Receive channel load and a running job
+     - The load waits for the job's end, so the job completes under the old key and floor
+   * - Transmit channel load and any job
+     - The key and ``KEX_TX_SEQ`` are installed at once. No transmit job can be waiting, and a running
+       receive or hash-key job is not affected
+   * - Receive key install and a closing flag
+     - The closing frame is the frame in the deframer, so it is dropped as a key drop
+   * - Zeroize and anything else
+     - The zeroize wins. A job that ends, a floor step, a closing flag and a key install of that cycle
+       are discarded, and their messages are counted as the zeroize rules give. Only a word taken by the
+       crossing in that cycle counts as taken, so a message whose closing flag it holds is sent
+   * - A channel injection and a RAM write of that direction in the cycle of the ``INJECT`` write
+     - The write of that cycle is clean, and the error goes into the next word written
+   * - A channel event and a snapshot accepted in ``pclk``
+     - The bank gets the count before the event, and the event counts in the live counter (after the
+       restart with ``SNAPSHOT_CLEAR``)
+   * - The two snapshot sources
+     - The channel counters are copied when ``CMD`` is accepted in ``pclk``, and the datapath counters
+       when the command arrives in ``clk``, a few ``pclk`` cycles later. The two parts of the bank are
+       therefore not from the same instant, and software should not compare them cycle for cycle
+   * - ``KEX_ALARM`` write of 1 and the event of that bit
+     - The bit stays set
+   * - ``KEX_TX_ID`` or ``KEX_RX_ID`` written while jobs wait
+     - A job takes the identifier when it starts, so jobs that start after the write use the new value.
+       Which jobs those are depends on the queue, so software changes an identifier only while its
+       direction's slots are idle
 
 Latency
 -------

@@ -16,7 +16,7 @@ Only full-word writes are honoured. A write with any ``pstrb`` bit low changes n
 - a refused command (see `Commands`_)
 - a read of the counter bank while ``DP_READY`` is clear or ``CMD_BUSY`` is set (except the channel
   counters at 0x480 to 0x4BC)
-- a refused access in the key-exchange channel window (see `Key-exchange channel`_)
+- a refused access in the key-exchange channel window (see `Channel registers`_)
 - any transfer while ``presetn`` is asserted
 
 Register map
@@ -720,7 +720,7 @@ take to align. A double error waits until a single error inserted before it has 
 
 The channel bits (23:19) act in ``pclk`` in the cycle in which the ``INJECT`` write is accepted, while
 the other bits of the same write take the handshake as usual. An accepted ``INJECT`` sets ``CMD_BUSY``
-whatever bits it carries. The channel's rules for these errors are in `Key-exchange channel`_.
+whatever bits it carries. The channel's rules for these errors are in the specification's section on the key-exchange channel.
 
 A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect when:
 
@@ -1403,8 +1403,8 @@ saturating, copied by ``SNAPSHOT`` and cleared by ``SNAPSHOT_CLEAR`` in the same
      - ``CNT_TTI_ECC_UNCORR``
      - Reads of an uncorrectable trail trace table word
 
-Key-exchange channel
-~~~~~~~~~~~~~~~~~~~~
+Channel registers
+~~~~~~~~~~~~~~~~~
 
 The channel registers at 0x400 to 0x4FC are served in ``pclk`` by the channel unit, with the same zero
 wait states and access rules as the rest of the map. None of them depends on ``DP_READY`` or
