@@ -1390,8 +1390,9 @@ reproduces the ciphertext and tag from the key, IV, header and plaintext.
    * - Tag
      - ``GHASH(H, AAD, C) XOR E(K, J0)``, all 16 bytes, with ``H = E(K, 0)``
 
-The two ends must set ``KEX_RX_ID`` of one to ``KEX_TX_ID`` of the other. Each direction has its own
-key, so an IV is never used under one key by both ends, even with equal identifiers. The receiver does
+The two ends must set ``KEX_RX_ID`` of one to ``KEX_TX_ID`` of the other. Software loads a different
+key for each direction, so the two ends never encrypt under one key and equal identifiers cannot
+repeat an IV. The receiver does
 not check the reserved header byte itself, since the tag covers it. An ``INJECT`` of ``KEX_TAG``
 inverts bit 0 of tag byte 0 of the first message whose transmit job completes after the write was
 accepted. The FCS is computed over the inverted tag, so the far end drops the message by its tag.
@@ -1551,8 +1552,8 @@ two rules meet it in the same cycle, the higher row wins.
    * - No receive slot was free at the first byte, whatever else is wrong with the frame
      - Whatever ends the frame
      - ``DROP_OVERRUN``
-   * - The frame started while ``ZEROIZE_BUSY`` was set
-     - The flag, abort or gap that ends it
+   * - The frame started while ``ZEROIZE_BUSY`` was set (it takes no slot)
+     - Whatever ends the frame
      - ``RX_DROP_KEY``
    * - An abort (0x7D 0x7E) or a gap inside the frame, or ``RX_EN`` cleared during it
      - That abort, gap or clear
@@ -1605,12 +1606,11 @@ the ciphertext, compare the tag, take the floor step, decrypt in place) and a ha
 computes ``H`` for a newly loaded key. The queue holds every job that can be waiting (four of each
 direction and one hash-key job per direction), so no request is ever refused for want of space.
 
-A job of 256 bytes takes at most 1,000 ``pclk`` cycles when no other user takes the slot RAM port of its
-direction. The engine uses the port only in cycles that no
-other user takes, so APB traffic and the framer or deframer can stretch a job. With both at their
-highest rates on the same port, a 256-byte job takes at most 2,000 cycles. A job that has started is
-never abandoned except by a zeroize, and the job ends at once, writing nothing more, when it reads an
-uncorrectable word.
+A job of 256 bytes takes at most 1,000 ``pclk`` cycles when no other user takes the slot RAM port of
+its direction. The engine uses the port only in cycles that no other user takes, so APB traffic and
+the framer or deframer can stretch a job. With both at their highest rates on the same port, a
+256-byte job takes at most 2,000 cycles. A started job ends early only when it reads an uncorrectable
+word or meets a zeroize, and it then writes nothing more.
 
 Rates and the slot RAM port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1663,8 +1663,8 @@ four bytes move per access. The users of a port and their worst-case shares are:
      - Every cycle while it runs, and the others are stopped
 
 The framer and deframer never wait for the port, so the line is never starved by software or the
-engine. APB accesses keep zero wait states, since a write and the prefetch may be
-served a cycle late without being seen. A ``KEX_SEND`` in the access after the last ``KEX_TX_DATA``
+engine. APB accesses keep zero wait states, since a write and the prefetch may be served a cycle late
+without being seen. A ``KEX_SEND`` in the access after the last ``KEX_TX_DATA``
 write sends that word.
 
 Channel key loads
