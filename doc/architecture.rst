@@ -4,7 +4,7 @@ Kildare-OTNE architecture
 Kildare-OTNE sits between an ODU4 switch fabric and a line SerDes gearbox and carries one OTU4 in each
 direction. A muxponder places one instance per port. Everything runs on one 425 MHz datapath clock with
 a 40-byte word, which gives 408 words per frame and about 18 percent headroom over the OTU4 rate. Only
-the management unit sees the 100 MHz APB clock.
+the management unit and the key-exchange channel see the 100 MHz APB clock.
 
 .. code-block:: text
 
@@ -17,6 +17,7 @@ the management unit sees the 100 MHz APB clock.
    client_rx <--| kd_ohp PM < kd_sec_rx < kd_tcm < kd_ohp SM < kd_fdec < kd_frm rx < kd_lrx <----    |<-- line_rx
                 |               kd_aes, kd_ghs                                                       |
    apb, irq <-->| kd_mgt: registers, key staging, counters and snapshot, sticky alarms               |
+                | kd_kex: key-exchange channel in GCC1/GCC2 (pclk), word crossing in kd_mgt          |
                 +------------------------------------------------------------------------------------+
 
 The two chains share nothing except the backward defect reports (receive SM to transmit SM, and
@@ -138,6 +139,121 @@ The RAM keeps its contents through a reset, so the validity of each table sits i
 datapath reset the transmit and expected tables read as not valid, which sends all-zero TTI bytes and
 reports no TIM until software reloads them, much as it reloads the keys.
 
+Key-exchange channel
+--------------------
+
+``kd_kex`` gives software an authenticated message channel in GCC1 and GCC2, four bytes a frame, over
+which the two ends agree on traffic keys. The unit runs wholly in ``pclk`` beside ``kd_mgt``, because
+one word a frame each way is far too little traffic to justify logic in ``clk``. It holds a transmit
+framer, a receive deframer, four message slots per direction, a job queue and one AES-256-GCM engine
+that serves both directions.
+
+On transmit, software writes a message into the fill slot through a data port and commits it with a
+send command, which gives it the next sequence number and queues a transmit job. The engine encrypts
+the slot in place and keeps the tag in a register beside the slot. The framer then sends the header,
+ciphertext, tag and FCS-32 as an HDLC frame, taking one slot word at a time, and hands the line one
+32-bit word per frame. On receive, the deframer unstuffs the bytes, keeps the header and tag in
+registers and writes the payload into a free slot, bounded by the header's length. At the closing flag
+it checks length, FCS and the early replay filter and queues a receive job, which hashes the
+ciphertext, compares the tag, steps the replay floor and only then decrypts in place. Software reads
+the oldest ready message through a prefetch register and releases its slot.
+
+Each direction's slots share one ``kd_ram_1p`` of 256 rows, tiled from two ``fakeram7_256x32`` macros
+side by side, so one access moves four bytes as two (22,16) SECDED words. Slot ``s`` owns rows
+``64s`` to ``64s + 63``. The port serves the framer or deframer first, then APB, then the engine, so the
+line is never starved and APB keeps its zero wait states. The framer or deframer needs a port cycle
+about once a frame (29 ``pclk`` cycles at the 25 MHz bound), and APB at most every other cycle.
+
+The engine reuses ``kd_aes_round`` and ``kd_aes_sbox`` from the security layer as an iterative AES-256,
+one round a cycle with the key expanded on the fly, next to a digit-serial GHASH multiplier. It runs
+one job at a time in request order, so receive messages finish in the order their frames closed and
+the floor compare and update can be a single step at tag pass. That single step is what stops a
+replayed frame from slipping in while a later message's job is still queued. A 256-byte job takes
+under 1,000 cycles against at least 73 frames on the wire, so the engine needs no schedule.
+
+The ``clk`` side is small and adds no pipeline stage. The transmit TCM stage, after the security layer,
+puts four bytes into word 306 from a two-word buffer, or four flags when the buffer is empty. The
+receive TCM stage takes the four bytes of every qualified frame, marks a frame as a gap when it is not
+qualified or the decoder flagged any of the four bytes, and the receive PM stage writes the zeros
+toward the client. GCC bytes are neither in the AAD nor under a BIP-8, so neither stage touches
+anything other units rely on. ``kd_mgt`` keeps its role as the only unit that crosses clock domains:
+it owns the word crossing each way, built from the same synchronizer wrappers as the other crossings,
+decodes the channel's register window and passes key loads, zeroize, snapshot and injection to
+``kd_kex`` as ``pclk`` pulses.
+
+.. list-table:: ``kd_kex`` ports, all in ``pclk``
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``pclk``, ``presetn``
+     - in
+     - 1
+     - ``presetn`` is the synchronized management reset of ``kd_mgt``
+   * - ``reg_req``, ``reg_write``
+     - in
+     - 1
+     - APB access phase in the window, one cycle per transfer, and ``pwrite``
+   * - ``reg_addr``, ``reg_wdata``, ``reg_strb``
+     - in
+     - 8, 32, 4
+     - Offset in the window, ``pwdata`` and ``pstrb``
+   * - ``reg_rdata``, ``reg_err``
+     - out
+     - 32, 1
+     - Read data and ``pslverr`` of the same cycle, combinational from registers
+   * - ``key_ld_tx``, ``key_ld_rx``
+     - in
+     - 1
+     - Channel key load accepted, transmit or receive
+   * - ``key_ld_key``, ``key_ld_seq``
+     - in
+     - 256, 64
+     - Staged key (byte 0 in bits 255:248) and ``LOAD_CTR``
+   * - ``key_ld_refuse``
+     - out
+     - 1
+     - A transmit channel load must be refused now
+   * - ``zeroize``, ``snap``, ``snap_clear``
+     - in
+     - 1
+     - ``CMD`` ``ZEROIZE``, ``SNAPSHOT`` or ``SNAPSHOT_CLEAR`` accepted
+   * - ``inj_tag``, ``inj_tx_single``, ``inj_tx_double``, ``inj_rx_single``, ``inj_rx_double``
+     - in
+     - 1
+     - ``INJECT`` bits 23:19 accepted
+   * - ``irq``
+     - out
+     - 1
+     - ``KEX_ALARM & KEX_IRQ_EN`` not zero, registered
+   * - ``tx_en``, ``rx_en``
+     - out
+     - 1
+     - ``KEX_CTRL`` bits, synchronized into ``clk`` by ``kd_mgt``
+   * - ``line_tx_word``, ``line_tx_valid``
+     - out
+     - 32, 1
+     - Next word for the line (byte 0 in bits 31:24), valid only while ``tx_en``
+   * - ``line_tx_take``
+     - in
+     - 1
+     - The crossing took ``line_tx_word``
+   * - ``line_ready``
+     - in
+     - 1
+     - The ``clk`` side is out of reset and the crossing is up
+   * - ``line_tx_underrun``
+     - in
+     - 1
+     - The ``clk`` side found its buffer empty at word 306 (counted only as the specification gives)
+   * - ``line_rx_valid``, ``line_rx_word``, ``line_rx_gap``
+     - in
+     - 1, 32, 1
+     - One received frame's word, or a gap
+
 Management
 ----------
 
@@ -152,11 +268,12 @@ RAMs
 
 Every RAM of the datapath sits behind ``kd_ram_1r1w``, which has a write port and a read port, except
 the trail trace tables, which use the one-port form ``kd_ram_1p`` because their sequencer makes one
-access a cycle. Read data comes one
+access a cycle. The channel slots of ``kd_kex``, in ``pclk``, use the one-port form as well. Read data
+comes one
 cycle after ``rd_en`` and holds until the next read, and a read and a write of one address in the same
 cycle return the old word. The deskew buffers (20 lanes of 128 x 23 bits, a lane word and its feed
 mark), the decoder's row buffer (256 x 398) and the two security delay buffers (16 x 438 bits each,
-``kd_sec_dly``) carry SECDED, and single and double errors can be injected from the register map.
+``kd_sec_dly``) carry SECDED, as do the channel slots, and single and double errors can be injected from the register map.
 
 The wrapper takes one of two forms, chosen by depth:
 
@@ -192,6 +309,10 @@ The wrapper takes one of two forms, chosen by depth:
      - 616 x 30
      - one port
      - 3
+   * - Channel slots, one per direction (``kd_kex``)
+     - 256 x 44
+     - one port
+     - 2 each, 4 in all
 
 Banks and write buffers
 ^^^^^^^^^^^^^^^^^^^^^^^
