@@ -787,7 +787,9 @@ was last cleared, so software can check the staging without seeing the key. An a
 the staging and ``LOAD_CTR`` into the handoff register that drives the datapath, and clears the staging
 and ``LOAD_CTR`` in the same ``pclk`` cycle. The handoff register holds the key only until the datapath
 acknowledges the load. The datapath takes its own copy when the command arrives, drives it on
-``key_ld_key`` from the cycle before the load pulse to the cycle after it, and then clears it. ``LOAD_CTR`` is the first counter a transmit slot uses, or the replay floor of a
+``key_ld_key`` from the cycle before the load pulse to the cycle after it, and then clears it. A
+channel key load instead hands the staging and ``LOAD_CTR`` to the channel unit in the cycle in which
+it is accepted. ``LOAD_CTR`` is the first counter a transmit slot uses, or the replay floor of a
 receive slot.
 
 For example, to load a transmit key into slot 1 with a starting counter of 5 while slot 0 is active,
@@ -1048,7 +1050,9 @@ Every counter is 32 bits wide, lives in the datapath and saturates at 0xFFFFFFFF
 count one per event, and the others add the value their unit reports in each cycle. Software never
 reads a live counter. A snapshot command copies all counters, the PRBS counters and the four 64-bit
 values into the bank in one ``clk`` cycle, so every figure in the bank belongs to the same instant. The
-bank holds its contents until the next snapshot. Read it once ``CMD_BUSY`` is clear.
+bank holds its contents until the next snapshot. Read it once ``CMD_BUSY`` is clear. The channel
+counters are the exception. They are copied in ``pclk`` when the command is accepted, as
+`Channel registers`_ describes.
 
 .. list-table::
    :header-rows: 1
@@ -1440,7 +1444,8 @@ registers is given in the specification's section on the key-exchange channel.
      - Free the read slot
    * - 1
      - ``ZEROIZE``
-     - Zeroize the channel, as ``CMD`` ``ZEROIZE`` does for it. Never refused
+     - Zeroize the channel, as ``CMD`` ``ZEROIZE`` does for it. Never refused, and with bit 0 also set
+       it acts alone
 
 .. list-table:: ``KEX_SEND``
    :header-rows: 1
@@ -1696,7 +1701,8 @@ accepted.
      - Receive jobs that read an uncorrectable word
    * - 0x4A4
      - ``KEX_CNT_RX_DROP_KEY``
-     - Receive messages dropped by a receive channel load or a zeroize, or closed with no receive key
+     - Receive messages and frames dropped by a receive channel load or a zeroize, frames started
+       during a zeroize, and frames closed with no receive key
    * - 0x4A8
      - ``KEX_CNT_TX_DROP_ECC``
      - Transmit messages dropped because their job or the framer read an uncorrectable word
