@@ -1514,7 +1514,8 @@ registers is given in the specification's section on the key-exchange channel.
 
 Every field is live in ``pclk`` with no lag, except ``LINE_READY``, which follows the crossing. A new
 fill slot is taken in the cycle after the old one was sent, or after a slot became free while there
-was none, so the first access after reset reads ``FILL`` set with slot 0.
+was none, so the first access after reset reads ``FILL`` set with slot 0 (and ``KEX_SLOTS`` reads
+0x00000001).
 
 .. list-table:: ``KEX_RX_INFO``
    :header-rows: 1
