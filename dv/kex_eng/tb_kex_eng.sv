@@ -29,6 +29,7 @@ module tb_kex_eng;
   );
 
   localparam CYCLE_LIMIT = 1000;
+  localparam BUSY_CYCLE_LIMIT = 2000;
   localparam JOB_TIMEOUT = 5000;
   localparam MESSAGES = 48;
   localparam STOPS = 40;
@@ -119,7 +120,9 @@ module tb_kex_eng;
   logic [KD_KEX_DATA_W-1:0] ram[2][KD_KEX_ROWS];
   bit double_row[2][KD_KEX_ROWS];
   bit gnt_always = 1'b1;
+  bit gnt_busy_port = 1'b0;
   bit gnt_draw = 1'b1;
+  int port_cycle = 0;
   logic read_valid = 1'b0;
 
   assign mem_gnt = mem_req && (gnt_always || gnt_draw);
@@ -139,7 +142,11 @@ module tb_kex_eng;
   int last_stopped;
 
   always @(posedge pclk) begin
-    gnt_draw <= $urandom_range(3) != 0;
+    // The busy port leaves the engine the cycles that neither APB (every other cycle) nor the framer
+    // (one in 29, the rate at 25 MHz) takes.
+    port_cycle <= port_cycle + 1;
+    if (gnt_busy_port) gnt_draw <= port_cycle % 2 == 1 && port_cycle % 29 != 0;
+    else gnt_draw <= $urandom_range(3) != 0;
     if (mem_req && mem_gnt && !mem_we) begin
       mem_rdata   <= ram[mem_dir][mem_row];
       mem_rdouble <= double_row[mem_dir][mem_row];
@@ -301,6 +308,8 @@ module tb_kex_eng;
   // one message: transmit job, then the same message received in a slot of the other RAM
   int tx_cycles_max = 0;
   int rx_cycles_max = 0;
+  int tx_busy_max = 0;
+  int rx_busy_max = 0;
   logic [63:0] next_seq;
   int results_seen[4];
 
@@ -376,6 +385,7 @@ module tb_kex_eng;
         fail("transmit job changed a row past the message");
     end
     if (gnt_always && len == KD_KEX_MAX_LEN && cycles > tx_cycles_max) tx_cycles_max = cycles;
+    if (gnt_busy_port && len == KD_KEX_MAX_LEN && cycles > tx_busy_max) tx_busy_max = cycles;
 
     // receive the stored ciphertext, noise beyond its length
     for (int row = 0; row < SLOT_ROWS; row++) ram[1][slot_rx*SLOT_ROWS+row] = $urandom;
@@ -433,6 +443,7 @@ module tb_kex_eng;
           fail("receive job changed a row past the message");
       end
       if (gnt_always && len == KD_KEX_MAX_LEN && cycles > rx_cycles_max) rx_cycles_max = cycles;
+      if (gnt_busy_port && len == KD_KEX_MAX_LEN && cycles > rx_busy_max) rx_busy_max = cycles;
     end else begin
       if (writes_seen != 0) fail($sformatf("refused receive job wrote %0d rows", writes_seen));
     end
@@ -508,6 +519,12 @@ module tb_kex_eng;
       end
     end
 
+    // 256-byte messages with APB and the framer taking every cycle they can
+    gnt_always = 1'b0;
+    gnt_busy_port = 1'b1;
+    for (int n = 0; n < 4; n++) message_test(KD_KEX_MAX_LEN, V_GOOD, -1, 0);
+    gnt_busy_port = 1'b0;
+
     // Stops at random points of transmit, receive and hash key jobs, among them the done cycle.
     // The bound checker asserts that every working register is zero afterwards.
     gnt_always = 1'b1;
@@ -563,6 +580,12 @@ module tb_kex_eng;
     if (tx_cycles_max == 0 || rx_cycles_max == 0) fail("no 256-byte job measured");
     if (tx_cycles_max > CYCLE_LIMIT || rx_cycles_max > CYCLE_LIMIT)
       fail($sformatf("a 256-byte job took more than %0d cycles", CYCLE_LIMIT));
+    $display("cycles with a busy port: transmit 256 bytes %0d, receive 256 bytes %0d", tx_busy_max,
+             rx_busy_max);
+    if (tx_busy_max == 0 || rx_busy_max == 0) fail("no 256-byte job measured with a busy port");
+    if (tx_busy_max > BUSY_CYCLE_LIMIT || rx_busy_max > BUSY_CYCLE_LIMIT)
+      fail($sformatf("a 256-byte job with a busy port took more than %0d cycles", BUSY_CYCLE_LIMIT
+           ));
     for (int r = 0; r < 4; r++)
     if (results_seen[r] == 0) fail($sformatf("result %0d never seen", r));
     if (errors == 0) $display("KD-PASS tb_kex_eng");
