@@ -4,7 +4,8 @@
 // output, received bytes are queued and checked for acceptance and TIM, and
 // the management window reads and writes single bytes. The valid bits sit in
 // reset flops, so a table that survived a datapath reset is never used until
-// software validates it again.
+// software validates it again. A transmit or expected word is read without
+// its check until it has been written since the reset.
 module kd_tti (
     clk,
     rst_n,
@@ -413,6 +414,31 @@ module kd_tti (
     end
   end
 
+  // Transmit and expected words written since the reset. The RAM powers up
+  // with any value and keeps it through a reset, so a read of a word not yet
+  // written takes the data bits as stored and counts no error. Received words
+  // need no bit, because the unit reads none that it has not written.
+  localparam integer CHECKED_WORDS = KD_TTI_DEPTH - KD_TTI_TX_BASE;
+  localparam CHECKED_W = $clog2(CHECKED_WORDS);
+  localparam [KD_TTI_ADDR_W-1:0] CHECKED_BASE = KD_TTI_TX_BASE[KD_TTI_ADDR_W-1:0];
+
+  reg [CHECKED_WORDS-1:0] word_written;
+  // addresses past the table read as written, which no access makes
+  wire [(1<<CHECKED_W)-1:0] written_lookup = {
+    {((1 << CHECKED_W) - CHECKED_WORDS) {1'b1}}, word_written
+  };
+  wire ram_addr_checked = (ram_addr >= CHECKED_BASE);
+  wire [CHECKED_W-1:0] written_index = ram_addr[CHECKED_W-1:0] - CHECKED_BASE[CHECKED_W-1:0];
+  wire ram_word_new = ram_addr_checked && !written_lookup[written_index];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_written <= {CHECKED_WORDS{1'b0}};
+    end else if (ram_en && ram_we && ram_addr_checked) begin
+      word_written[written_index] <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (op_valid) begin
       ram_addr    <= op_addr;
@@ -438,20 +464,26 @@ module kd_tti (
   // read data, zero for a skipped read
   reg read_r2;
   reg skip_r2;
+  reg unchecked_r2;
   reg [TAG_W-1:0] tag_r2;
   reg read_r3;
+  reg unchecked_r3;
   reg [TAG_W-1:0] tag_r3;
   reg [CODE_W-1:0] code_r3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_r2 <= 1'b0;
-      skip_r2 <= 1'b0;
-      read_r3 <= 1'b0;
+      read_r2      <= 1'b0;
+      skip_r2      <= 1'b0;
+      unchecked_r2 <= 1'b0;
+      read_r3      <= 1'b0;
+      unchecked_r3 <= 1'b0;
     end else begin
-      read_r2 <= read_r1;
-      skip_r2 <= skip_r1;
-      read_r3 <= read_r2;
+      read_r2      <= read_r1;
+      skip_r2      <= skip_r1;
+      unchecked_r2 <= read_r1 && !skip_r1 && ram_word_new;
+      read_r3      <= read_r2;
+      unchecked_r3 <= read_r2 && unchecked_r2;
     end
   end
 
@@ -493,15 +525,15 @@ module kd_tti (
       res_double <= 1'b0;
     end else begin
       res_valid  <= read_r3;
-      res_single <= read_r3 && read_single;
-      res_double <= read_r3 && read_double;
+      res_single <= read_r3 && read_single && !unchecked_r3;
+      res_double <= read_r3 && read_double && !unchecked_r3;
     end
   end
 
   always @(posedge clk) begin
     if (read_r3) begin
       res_tag  <= tag_r3;
-      res_data <= read_data;
+      res_data <= unchecked_r3 ? code_r3[DATA_W-1:0] : read_data;
     end
   end
 

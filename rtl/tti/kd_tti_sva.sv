@@ -3,7 +3,10 @@
 module kd_tti_sva #(
     parameter int RX_LAYERS = 8,
     parameter int DEADLINE = 16,
-    parameter int WINDOW_LIMIT = 96
+    parameter int WINDOW_LIMIT = 96,
+    parameter int DEPTH = 616,
+    parameter int RX_WORDS = 352,
+    parameter int ADDR_W = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +17,10 @@ module kd_tti_sva #(
     input logic grant_win,
     input logic [2:0] op_kind,
     input logic ram_en,
+    input logic ram_we,
+    input logic [ADDR_W-1:0] ram_addr,
+    input logic ev_ecc_corr,
+    input logic ev_ecc_uncorr,
     input logic rx_push,
     input logic rx_lost,
     input logic rx_busy,
@@ -41,6 +48,29 @@ module kd_tti_sva #(
   a_access_known :
   assert property (@(posedge clk) disable iff (in_reset) !$isunknown(ram_en))
   else $error("RAM enable unknown");
+
+  // Words written since the reset. A received copy is read only once written, and a read of any
+  // other word not yet written gives no error event three cycles later, whatever the RAM holds.
+  bit written[DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '{default: 1'b0};
+    end else if (ram_en && ram_we && ram_addr < ADDR_W'(DEPTH)) begin
+      written[ram_addr] <= 1'b1;
+    end
+  end
+
+  a_received_read_written :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ram_en && !ram_we && ram_addr < ADDR_W'(RX_WORDS) |-> written[ram_addr])
+  else $error("received word %0d read before it was written", $sampled(ram_addr));
+
+  a_new_word_no_event :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ram_en && !ram_we && ram_addr < ADDR_W'(DEPTH) && !written[ram_addr]
+      |-> ##3 !ev_ecc_corr && !ev_ecc_uncorr)
+  else $error("error event from word %0d, not written since the reset", $sampled(ram_addr));
 
   // received bytes: every byte of a queued frame gets its compare step
   int queued_bytes;
@@ -106,7 +136,10 @@ endmodule
 
 bind kd_tti kd_tti_sva #(
     .RX_LAYERS(KD_TTI_RX_LAYERS),
-    .DEADLINE (KD_TTI_FETCH_DEADLINE)
+    .DEADLINE (KD_TTI_FETCH_DEADLINE),
+    .DEPTH    (KD_TTI_DEPTH),
+    .RX_WORDS (KD_TTI_TX_BASE),
+    .ADDR_W   (KD_TTI_ADDR_W)
 ) u_kd_tti_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -117,6 +150,10 @@ bind kd_tti kd_tti_sva #(
     .grant_win     (grant_win),
     .op_kind       (op_kind),
     .ram_en        (ram_en),
+    .ram_we        (ram_we),
+    .ram_addr      (ram_addr),
+    .ev_ecc_corr   (ev_ecc_corr),
+    .ev_ecc_uncorr (ev_ecc_uncorr),
     .rx_push       (rx_valid_r1),
     .rx_lost       (seq_rx_lost),
     .rx_busy       (seq_rx_busy),
