@@ -1158,7 +1158,8 @@ and the window last, one RAM access per cycle.
      - Result in ``TTI_RDATA``
    * - Read of table 0 or 1
      - The byte as stored, corrected, with ``VALID`` the layer's valid bit. After a datapath reset this
-       is the byte written before the reset, with ``VALID`` 0
+       is the byte written before the reset, unchecked until its word is written again (see
+       `Table ECC`_), with ``VALID`` 0
    * - Read of table 2
      - The byte of the accepted copy with ``VALID`` set, or 00 with ``VALID`` clear while
        ``RX_VALID`` is clear (no RAM read is made then)
@@ -1183,13 +1184,21 @@ Every read that finds a single error adds one to ``CNT_TTI_ECC_CORR`` and sets `
 sets ``ECC_DOUBLE``. The reads of the transmit table are exactly one fetch per frame for every valid
 transmit layer, whatever the level's ``TX_MODE`` (so each byte of a valid layer is read once per
 multiframe of 64 frames), and one per window access. The expected table and the received copies are read at the unit's own pace, so
-their counts are not fixed by the specification beyond growing while an error stays. The unit
-reads no word of a received copy that it has not written since the datapath reset, and no transmit
-word of a layer that is not valid, so a RAM never written counts nothing unless software reaches it
-through the window. A window write reads its word first and counts what that read finds, so the first
-writes into words never written since power-up can count errors of the RAM's power-up contents.
-Software should therefore clear the counters (``SNAPSHOT_CLEAR``) and ``TTI_ALARM`` after it has
-loaded the tables.
+their counts are not fixed by the specification beyond growing while an error stays.
+
+A word is checked only once it has been written since the datapath reset ended. The RAM powers up
+with any contents and keeps them through a reset, so a word that software has not written since then
+may hold anything. The unit reads no word of a received copy that it has not written since the
+datapath reset, and it keeps a written bit for every transmit and expected word in reset flops. A
+read of a transmit or expected word whose bit is clear takes the three bytes as the RAM holds them,
+uncorrected, and counts no error. This holds for every reader: the transmit fetch, the TIM
+evaluation, a window read and the read half of a window write. The first table loads after power-up
+and after a datapath reset therefore count nothing and raise no ``TTI_ALARM`` bit, whatever the RAM
+held, and they take no longer than any other write. For example, the first ``TTI_WRITE`` of byte 4 of
+the SM transmit trace after a datapath reset writes bytes 3 and 5 back as they were stored, without
+a check, and from then on every read of word 1 is checked. A table that software validates again
+after a datapath reset without writing it is sent and compared unchecked until it is written, which
+is one more reason to reload every byte.
 
 .. list-table:: Uncorrectable word
    :header-rows: 1
@@ -1240,6 +1249,9 @@ Resets of levels and tables
    * - ``TX_VALID``, ``EXP_VALID``
      - Cleared
      - Kept
+   * - Written bits of the transmit and expected words
+     - Cleared, so every word is read unchecked until it is written again
+     - Kept
    * - ``RX_VALID``, runs and TIM
      - Cleared. A stable trace is accepted again at the end of the third complete multiframe after
        the hold ends
@@ -1256,9 +1268,9 @@ Resets of levels and tables
 
 A window command refused during the reset and its release follows the register map's rules
 (``DP_READY`` and the edges after ``presetn``). The first ``TTI_READ`` accepted after a datapath reset
-returns a transmit or expected byte as it was written before the reset with ``VALID`` 0, and 00 with
-``VALID`` 0 from the accepted table. The first ``TTI_READ`` accepted after a management reset returns
-the byte and its valid bit unchanged by the reset.
+returns a transmit or expected byte as it was written before the reset, unchecked, with ``VALID`` 0,
+and 00 with ``VALID`` 0 from the accepted table. The first ``TTI_READ`` accepted after a management
+reset returns the byte and its valid bit unchanged by the reset.
 
 Latency
 -------

@@ -1029,7 +1029,8 @@ Trail trace window
      - The valid bit of the table and layer read
    * - 9
      - ``UNCORR``
-     - The word read was uncorrectable
+     - The word read was uncorrectable. A word not written since the datapath reset is read
+       unchecked and never sets it
 
 Only ``TTI_READ`` changes ``TTI_RDATA``. The command keeps ``CMD_BUSY`` set until the result is in
 ``TTI_RDATA``, so the first read of ``TTI_RDATA`` after ``CMD_BUSY`` has cleared returns it. While
@@ -1067,6 +1068,13 @@ tables. For example, to send an SM trace, write each byte ``b`` (0 to 63) with `
 then validate it with ``TTI_ADDR`` = 0 and ``CMD`` = 0x00000040. To read byte 20 of the accepted
 TCM2 trace, write ``TTI_ADDR`` = 0x00002314 and ``CMD`` = 0x00000020, wait for ``CMD_BUSY`` to clear
 and read ``TTI_RDATA``.
+
+Loading the tables after power-up or after a datapath reset never sets ``TTI_ALARM`` bits 8 and 9 or
+moves ``CNT_TTI_ECC_CORR`` and ``CNT_TTI_ECC_UNCORR``, whatever the RAM held, and each command keeps
+``CMD_BUSY`` set no longer than at any other time. This is because a word is read unchecked until it
+has been written since the datapath reset, the read half of a ``TTI_WRITE`` included, as the
+specification's table ECC rules give. An error injected with ``INJECT`` is stored by a write, so it
+is counted like any other.
 
 Level status and delay measurement
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
