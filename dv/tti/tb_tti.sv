@@ -10,6 +10,9 @@ module tb_tti;
   localparam DEADLINE = 16;
   localparam WORDS = 22;
   localparam EXP_WORDS = 11;
+  localparam TX_ROW = 44;
+  localparam EXP_ROW = 66;
+  localparam DEPTH = 616;
 
   localparam [1:0] TABLE_TX = 2'd0;
   localparam [1:0] TABLE_EXP = 2'd1;
@@ -107,7 +110,8 @@ module tb_tti;
 
   // ---------------------------------------------------------------------------------------------
   // Model. Tables as software wrote them and the state of each RAM word (0 clean, 1 single error,
-  // 2 double error stored with bits 7 and 6 of the word's first byte inverted).
+  // 2 double error stored with bits 7 and 6 of the word's first byte inverted). A word not written
+  // since the reset is read unchecked, as stored.
 
   byte unsigned tx_tab[TX_LAYERS][64];
   byte unsigned exp_tab[LAYERS][32];
@@ -145,6 +149,19 @@ module tb_tti;
     return (layer == 0) ? 0 : layer - 1;
   endfunction
 
+  function automatic byte unsigned error_bits(input int state);
+    return (state == 2) ? 8'hC0 : (state == 1) ? 8'h80 : 8'h00;
+  endfunction
+
+  // a byte as the RAM holds it, the stored error included
+  function automatic byte unsigned tx_stored(input int t, input int index);
+    return tx_tab[t][index] ^ ((index % 3 == 0) ? error_bits(tx_err[t][index/3]) : 8'h00);
+  endfunction
+
+  function automatic byte unsigned exp_stored(input int layer, input int index);
+    return exp_tab[layer][index] ^ ((index % 3 == 0) ? error_bits(exp_err[layer][index/3]) : 8'h00);
+  endfunction
+
   function automatic int mode_of(input int layer);
     return int'(cfg_tim_mode[2*layer+:2]);
   endfunction
@@ -155,12 +172,15 @@ module tb_tti;
     bit miss = 1'b0;
     bit all_zero = 1'b1;
     for (int word = 0; word < EXP_WORDS; word++) begin
-      if (exp_err[layer][word] == 2) return -1;
+      if (exp_written[layer][word] && exp_err[layer][word] == 2) return -1;
     end
     for (int index = 0; index < 32; index++) begin
       bit compared = (index < 16) ? mode[0] : mode[1];
+      byte unsigned expected = exp_written[layer][index/3] ? exp_tab[layer][index] : exp_stored(
+          layer, index
+      );
       if (compared) begin
-        if (cur_mf[layer][index] != exp_tab[layer][index]) miss = 1'b1;
+        if (cur_mf[layer][index] != expected) miss = 1'b1;
         if (cur_mf[layer][index] != 8'h00) all_zero = 1'b0;
       end
     end
@@ -230,6 +250,8 @@ module tb_tti;
       tim_unsure[layer] = 0;
     end
     for (int layer = 0; layer < TX_LAYERS; layer++) tx_val[layer] = 1'b0;
+    tx_written = '{default: 1'b0};
+    exp_written = '{default: 1'b0};
     rx_seen = 1'b0;
     arm_single = 1'b0;
     arm_double = 1'b0;
@@ -254,6 +276,8 @@ module tb_tti;
       fetch_either[layer] = 1'b0;
       if (!tx_val[layer]) begin
         fetch_expect[layer] = 8'h00;
+      end else if (!tx_written[layer][word]) begin
+        fetch_expect[layer] = tx_stored(layer, index);
       end else if (tx_err[layer][word] == 2) begin
         fetch_expect[layer] = 8'h00;
         begin
@@ -466,7 +490,10 @@ module tb_tti;
         reaches = 1'b1;
         first = !tx_written[t][word];
         tx_written[t][word] = 1'b1;
-        if (tx_err[t][word] == 2) begin
+        if (first) begin
+          // read unchecked, so the other bytes go back as stored
+          if (index != word * 3) tx_tab[t][word*3] ^= error_bits(tx_err[t][word]);
+        end else if (tx_err[t][word] == 2) begin
           begin
             exp_uncorr++;
             injected_events++;
@@ -485,7 +512,9 @@ module tb_tti;
         reaches = 1'b1;
         first = !exp_written[layer][word];
         exp_written[layer][word] = 1'b1;
-        if (exp_err[layer][word] == 2) begin
+        if (first) begin
+          if (index != word * 3) exp_tab[layer][word*3] ^= error_bits(exp_err[layer][word]);
+        end else if (exp_err[layer][word] == 2) begin
           begin
             exp_uncorr++;
             injected_events++;
@@ -506,11 +535,15 @@ module tb_tti;
         arm_double = 1'b0;
       end
       win_cmd(CMD_WRITE, table_sel, layer, index, data, rdata, rvalid, runcorr);
-      // The first write of a word reads what the RAM held at power-up, which may show as an error
-      // of either kind. Those events are taken as seen.
-      if (first) begin
-        exp_corr += seen_corr - corr_before;
-        exp_uncorr += seen_uncorr - uncorr_before;
+      if (first && (seen_corr != corr_before || seen_uncorr != uncorr_before)) begin
+        fail($sformatf(
+             "first write of table %0d layer %0d byte %0d since the reset gave %0d single and %0d double events",
+             table_sel,
+             layer,
+             index,
+             seen_corr - corr_before,
+             seen_uncorr - uncorr_before
+             ));
       end
     endtask
 
@@ -528,7 +561,9 @@ module tb_tti;
       if (table_sel == TABLE_TX && layer != 1) begin
         int t = tx_index(layer);
         want_valid = tx_val[t];
-        if (tx_err[t][word] == 2) begin
+        if (!tx_written[t][word]) begin
+          want = tx_stored(t, index);
+        end else if (tx_err[t][word] == 2) begin
           want_uncorr = 1'b1;
           begin
             exp_uncorr++;
@@ -543,7 +578,9 @@ module tb_tti;
         end
       end else if (table_sel == TABLE_EXP && index < 32) begin
         want_valid = exp_val[layer];
-        if (exp_err[layer][word] == 2) begin
+        if (!exp_written[layer][word]) begin
+          want = exp_stored(layer, index);
+        end else if (exp_err[layer][word] == 2) begin
           want_uncorr = 1'b1;
           begin
             exp_uncorr++;
@@ -916,6 +953,165 @@ module tb_tti;
       tx_mfas = (tx_mfas + 255) % 256;
       frames(2);
     endtask
+
+    // Random power-up contents, written into the behavioural array while the unit is idle and
+    // taken into the model as clean bytes, because a word not yet written is read as stored. The
+    // coverage build starts every word of the array from the same value, so the bench draws them.
+    task fill_ram();
+`ifndef KD_RAM_MACROS
+      int garbled = 0;
+      logic [29:0] code;
+      for (int address = 0; address < DEPTH; address++) begin
+        code = 30'($urandom);
+        u_dut.u_ram.g_array.cells[address] = code;
+        if (^code) garbled++;
+      end
+      for (int t = 0; t < TX_LAYERS; t++) begin
+        for (int word = 0; word < WORDS; word++) begin
+          code = u_dut.u_ram.g_array.cells[(TX_ROW+word)*8+t];
+          for (int lane = 0; lane < 3 && word * 3 + lane < 64; lane++) begin
+            tx_tab[t][word*3+lane] = code[8*lane+:8];
+          end
+          tx_err[t][word] = 0;
+        end
+      end
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int word = 0; word < EXP_WORDS; word++) begin
+          code = u_dut.u_ram.g_array.cells[(EXP_ROW+word)*8+layer];
+          for (int lane = 0; lane < 3 && word * 3 + lane < 32; lane++) begin
+            exp_tab[layer][word*3+lane] = code[8*lane+:8];
+          end
+          exp_err[layer][word] = 0;
+        end
+      end
+      $display("%0d of %0d RAM words start with a parity error", garbled, DEPTH);
+`else
+      fail("the RAM contents are written into the behavioural array only");
+`endif
+    endtask
+
+    // From random power-up contents: reads of words never written, an SM trace sent and
+    // a TCM1 trace compared with half their words written, then every table loaded under traffic,
+    // with no error event. Errors injected afterwards count exactly.
+    task test_fresh();
+      fill_ram();
+      for (int layer = 0; layer < LAYERS; layer++) new_far_trace(layer);
+      for (int count = 0; count < 40; count++) begin
+        int layer = $urandom_range(LAYERS - 1);
+        if (count % 2 == 0) tti_read_check(TABLE_EXP, layer, $urandom_range(31));
+        else if (layer != 1) tti_read_check(TABLE_TX, layer, $urandom_range(63));
+      end
+
+      // half-written tables in use
+      for (int index = 0; index < 32; index++) tti_write(TABLE_TX, 0, index, 8'($urandom));
+      tti_validate(TABLE_TX, 0, 1'b1);
+      for (int index = 0; index < 16; index++) begin
+        tti_write(TABLE_EXP, 2, index, far_trace[2][index]);
+      end
+      tti_validate(TABLE_EXP, 2, 1'b1);
+      set_mode(2, 3);
+      frames(3 * 64 + 10);
+      if (seen_corr != 0 || seen_uncorr != 0) begin
+        fail($sformatf(
+             "%0d single and %0d double events from half-written tables", seen_corr, seen_uncorr));
+      end
+
+      // every table loaded between frames
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (layer != 1) load_tx(layer);
+        frames(2);
+        load_exp(layer, layer == 4, 1'b0);
+        set_mode(layer, 3);
+        frames(2);
+      end
+      frames(3 * 64 + 10);
+      check_tx_tables(3);
+      if (seen_corr != 0 || seen_uncorr != 0) begin
+        fail($sformatf(
+             "%0d single and %0d double events after the first table loads", seen_corr, seen_uncorr
+             ));
+      end
+
+      // injected errors in live transmit words
+      arm(1'b1, 1'b0);
+      tti_write(TABLE_TX, 2, 7, 8'h3C);
+      arm(1'b0, 1'b1);
+      tti_write(TABLE_TX, 5, 40, 8'hC3);
+      frames(70);
+      tti_read_check(TABLE_TX, 2, 6);
+      tti_read_check(TABLE_TX, 5, 41);
+      if (seen_corr == 0 || seen_uncorr == 0) fail("an injected error gave no event");
+    endtask
+
+    // Errors stored before a datapath reset. After it their words are read as stored, with no
+    // event, by the window, the fetches and the TIM comparison, and by the first write into each.
+    // Errors injected after the reset count again.
+    task test_dreset();
+      int corr_before;
+      int uncorr_before;
+      for (int layer = 0; layer < LAYERS; layer++) new_far_trace(layer);
+      load_tx(0);
+      load_tx(3);
+      load_exp(5, 1'b0, 1'b0, 1'b0);
+      set_mode(5, 3);
+      frames(4);
+      arm(1'b1, 1'b0);
+      tti_write(TABLE_TX, 0, 10, 8'h3C);
+      arm(1'b0, 1'b1);
+      tti_write(TABLE_TX, 0, 31, 8'hC3);
+      arm(1'b0, 1'b1);
+      tti_write(TABLE_TX, 3, 0, 8'h5A);
+      arm(1'b1, 1'b0);
+      tti_write(TABLE_EXP, 5, 4, far_trace[5][4]);
+      arm(1'b0, 1'b1);
+      tti_write(TABLE_EXP, 5, 20, far_trace[5][20]);
+      frames(70);
+      tti_read_check(TABLE_TX, 0, 9);
+      tti_read_check(TABLE_EXP, 5, 3);
+      tti_read_check(TABLE_EXP, 5, 19);
+      if (seen_corr == 0 || seen_uncorr == 0)
+        fail("an error stored before the reset gave no event");
+      corr_before   = seen_corr;
+      uncorr_before = seen_uncorr;
+
+      do_reset();
+      tti_read_check(TABLE_TX, 0, 9);
+      tti_read_check(TABLE_TX, 0, 30);
+      tti_read_check(TABLE_TX, 3, 0);
+      tti_read_check(TABLE_TX, 3, 1);
+      tti_read_check(TABLE_EXP, 5, 3);
+      tti_read_check(TABLE_EXP, 5, 18);
+      tti_validate(TABLE_TX, 0, 1'b1);
+      tti_validate(TABLE_TX, 3, 1'b1);
+      tti_validate(TABLE_EXP, 5, 1'b1);
+      frames(3 * 64 + 10);
+      tti_write(TABLE_TX, 0, 11, 8'h11);
+      tti_write(TABLE_TX, 0, 32, 8'h22);
+      tti_write(TABLE_TX, 3, 1, 8'h33);
+      tti_write(TABLE_EXP, 5, 5, far_trace[5][5]);
+      tti_write(TABLE_EXP, 5, 19, far_trace[5][19]);
+      frames(70);
+      check_tx_tables(0);
+      check_tx_tables(3);
+      if (seen_corr != corr_before || seen_uncorr != uncorr_before) begin
+        fail($sformatf(
+             "%0d single and %0d double events after the reset from words stored before it",
+             seen_corr - corr_before,
+             seen_uncorr - uncorr_before
+             ));
+      end
+
+      arm(1'b0, 1'b1);
+      tti_write(TABLE_TX, 0, 40, 8'h44);
+      arm(1'b1, 1'b0);
+      tti_write(TABLE_TX, 3, 50, 8'h55);
+      frames(70);
+      tti_read_check(TABLE_TX, 0, 41);
+      tti_read_check(TABLE_TX, 3, 51);
+      if (seen_corr == corr_before || seen_uncorr == uncorr_before) begin
+        fail("an error injected after the reset gave no event");
+      end
+    endtask
   endclass
 
   tti_sequences sequences = new();
@@ -949,6 +1145,8 @@ module tb_tti;
       "inject": sequences.test_inject();
       "window": sequences.test_window();
       "mfas_jump": sequences.test_mfas_jump();
+      "fresh": sequences.test_fresh();
+      "dreset": sequences.test_dreset();
       default: fail($sformatf("no test %s", test_name));
     endcase
     repeat (period) @(posedge clk);

@@ -1,6 +1,6 @@
 # trail trace unit against the testbench's own model of the tables, acceptance and TIM
 
-TTI_TESTS := basic accept tim validity inject window mfas_jump
+TTI_TESTS := basic accept tim validity inject window mfas_jump fresh dreset
 
 TESTS += test-tti
 
