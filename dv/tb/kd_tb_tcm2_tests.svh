@@ -884,6 +884,9 @@ task automatic tti_test();
   logic [31:0] status;
   int ais_before;
 
+  expect_no_tti_ecc(1, "A after its first table loads");
+  expect_no_tti_ecc(0, "B after its first table loads");
+
   // three identical multiframes, so never before the third has ended
   ais_before = tb_otne.u_sb_ab.ais_frames + tb_otne.u_sb_ba.ais_frames;
   tcm_write(1, tb_otne.u_apb_a.ALARM, 32'h100);
@@ -960,6 +963,8 @@ task automatic tti_test();
   $display("KD-TTI %0d and %0d trace bytes checked on the lines of A and B, %0d and %0d wrong",
            trace_bytes_checked[1], trace_bytes_checked[0], trace_bytes_wrong[1],
            trace_bytes_wrong[0]);
+  expect_no_tti_ecc(1, "A at the end");
+  expect_no_tti_ecc(0, "B at the end");
   trace_check_on = '{0, 0};
   pm_trace_on = '{0, 0};
   tcm2_quiet();
@@ -1054,6 +1059,8 @@ task automatic tti_reset_test();
   int wrong;
   bit err;
 
+  expect_no_tti_ecc(1, "A after its first table loads");
+  expect_no_tti_ecc(0, "B after its first table loads");
   tti_reset_far_end();
   tti_reset_source_end();
 
@@ -1121,10 +1128,21 @@ task automatic tti_reset_far_end();
   int refused;
   longint since;
   longint unsigned restart = start_ba + 64'h1_0000_0000;
+  byte unsigned spare[64];
   tb_otne.u_sb_ab.disarm();
   tb_otne.u_sb_ba.disarm();
   tb_otne.u_mon_a.disarm();
   tb_otne.u_mon_b.disarm();
+
+  // a double error left in word 0 of TCM6's transmit table, which is never valid
+  make_trace(spare, 7, 0);
+  inject_bits(0, INJ_TTI_ECC_DOUBLE);
+  tti_write_byte(0, TABLE_TX, 7, 0, spare[0]);
+  tti_read_byte(0, TABLE_TX, 7, 0, rdata);
+  if (rdata != 32'h200)
+    fail($sformatf("double error before B's reset: TTI_RDATA %08h, 00 with UNCORR expected", rdata));
+  expect_tti_ecc_moves(0, 0, 0, 0, 1, "B's double error before its reset");
+
   tcm_write(0, TTI_ADDR, tti_address(TABLE_ACCEPTED, LAYER_SM, 7));
   reset_datapath(0);
   first_trace_read(0, rdata, refused);
@@ -1172,6 +1190,23 @@ task automatic tti_reset_far_end();
     fail($sformatf("%0d ODU-AIS frames at B's client after its reset and reload",
                    tb_otne.u_sb_ab.ais_frames - ais_before));
   tti_check_layer(0, TABLE_ACCEPTED, LAYER_SM, tx_trace[1][LAYER_SM], "after B's datapath reset");
+
+  // The word with the double error is not checked until written again. Its first write since the
+  // reset takes byte 0 back as stored, with its two bits inverted.
+  tti_write_byte(0, TABLE_TX, 7, 1, spare[1]);
+  tti_read_byte(0, TABLE_TX, 7, 0, rdata);
+  if (rdata != {24'h0, spare[0] ^ 8'hC0})
+    fail($sformatf("byte 0 of the word rewritten after B's reset: TTI_RDATA %08h, %02x expected",
+                   rdata, spare[0] ^ 8'hC0));
+  expect_no_tti_ecc(0, "B after its datapath reset and reload");
+
+  // errors injected after the reset count exactly
+  inject_bits(0, INJ_TTI_ECC_SINGLE);
+  tti_write_byte(0, TABLE_TX, 7, 2, spare[2]);
+  tti_read_byte(0, TABLE_TX, 7, 1, rdata);
+  if (rdata != {24'h0, spare[1]})
+    fail($sformatf("single error after B's reset: TTI_RDATA %08h, %02x expected", rdata, spare[1]));
+  expect_tti_ecc_moves(0, 0, 0, 1, 0, "B's single error after its reset");
 endtask
 
 // A's datapath reset alone: the transmit tables lose their valid bits, the RAM keeps the bytes
@@ -1181,6 +1216,7 @@ task automatic tti_reset_source_end();
   int ais_before;
   int checked;
   int refused;
+  byte unsigned spare[64];
   tb_otne.u_sb_ab.disarm();
   tb_otne.u_sb_ba.disarm();
   tb_otne.u_mon_a.disarm();
@@ -1221,6 +1257,14 @@ task automatic tti_reset_source_end();
     fail($sformatf("%0d ODU-AIS frames at B's client after A's reload",
                    tb_otne.u_sb_ab.ais_frames - ais_before));
   tti_check_layer(1, TABLE_TX, LAYER_SM, tx_trace[1][LAYER_SM], "A's transmit table after its reset");
+
+  // a table never written before, loaded after the reset from the RAM's power-up contents
+  make_trace(spare, 6, 1);
+  tti_write_layer(1, TABLE_EXPECTED, 6, spare);
+  tti_validate(1, TABLE_EXPECTED, 6, 1);
+  tti_check_layer(1, TABLE_EXPECTED, 6, spare, "A's expected TCM5 table loaded after its reset");
+  tti_validate(1, TABLE_EXPECTED, 6, 0);
+  expect_no_tti_ecc(1, "A after its datapath reset and reload");
 endtask
 
 // test-tb-tti-ecc
@@ -1245,13 +1289,14 @@ task automatic tti_ecc_counts(input bit is_a, output int unsigned corr, output i
   end
 endtask
 
-task automatic expect_tti_ecc_moves(input int unsigned corr_base, input int unsigned uncorr_base,
-                                input int corr_moves, input int uncorr_moves, input string what);
+task automatic expect_tti_ecc_moves(input bit is_a, input int unsigned corr_base,
+                                    input int unsigned uncorr_base, input int corr_moves,
+                                    input int uncorr_moves, input string what);
   int unsigned corr;
   int unsigned uncorr;
   logic [31:0] alarm;
-  tti_ecc_counts(1, corr, uncorr);
-  tcm_read(1, TTI_ALARM, alarm);
+  tti_ecc_counts(is_a, corr, uncorr);
+  tcm_read(is_a, TTI_ALARM, alarm);
   $display("%s: corrected %0d, uncorrectable %0d, TTI_ALARM %08h", what, corr - corr_base,
            uncorr - uncorr_base, alarm);
   if (corr - corr_base != corr_moves || uncorr - uncorr_base != uncorr_moves)
@@ -1259,7 +1304,22 @@ task automatic expect_tti_ecc_moves(input int unsigned corr_base, input int unsi
                    what, corr - corr_base, uncorr - uncorr_base, corr_moves, uncorr_moves));
   if (alarm[TA_ECC_SINGLE] != (corr_moves > 0) || alarm[TA_ECC_DOUBLE] != (uncorr_moves > 0))
     fail($sformatf("%s: TTI_ALARM %08h", what, alarm));
-  tcm_write(1, TTI_ALARM, 32'h300);
+  tcm_write(is_a, TTI_ALARM, 32'h300);
+endtask
+
+// Nothing counted or flagged since the counters were cleared by the last datapath reset, and the
+// ECC bits of TTI_ALARM clear since they were last cleared. The tables hold random contents until
+// written, so this fails if a table write or read checks a word not yet written.
+task automatic expect_no_tti_ecc(input bit is_a, input string what);
+  int unsigned corr;
+  int unsigned uncorr;
+  logic [31:0] alarm;
+  tti_ecc_counts(is_a, corr, uncorr);
+  tcm_read(is_a, TTI_ALARM, alarm);
+  $display("%s: corrected %0d, uncorrectable %0d, TTI_ALARM %08h", what, corr, uncorr, alarm);
+  if (corr != 0 || uncorr != 0 || alarm[TA_ECC_SINGLE] || alarm[TA_ECC_DOUBLE])
+    fail($sformatf("%s: %0d corrected and %0d uncorrectable reads counted, TTI_ALARM %08h", what,
+                   corr, uncorr, alarm));
 endtask
 
 // an error armed for the next window write, stored in word 'word' of a live SM trace, one whole
@@ -1286,7 +1346,7 @@ task automatic live_word_error(input bit double, input int word, input string wh
     tti_write_byte(1, TABLE_TX, LAYER_SM, 3 * word + i, tx_trace[1][LAYER_SM][3*word+i]);
 
   // three fetches, the window read and the first read-modify-write of the repair
-  expect_tti_ecc_moves(corr, uncorr, double ? 0 : 5, double ? 5 : 0, what);
+  expect_tti_ecc_moves(1, corr, uncorr, double ? 0 : 5, double ? 5 : 0, what);
 endtask
 
 task automatic tti_ecc_preload();
@@ -1309,6 +1369,8 @@ task automatic tti_ecc_test();
   // TCM6's transmit layer is never valid, so only the window reads it
   make_trace(spare, 7, 1);
   for (int i = 0; i < 3; i++) tti_write_byte(1, TABLE_TX, 7, i, spare[i]);
+  expect_no_tti_ecc(1, "A after its first table loads");
+  expect_no_tti_ecc(0, "B, no table loaded");
   tti_ecc_counts(1, corr, uncorr);
   tcm_write(1, TTI_ALARM, 32'h300);
 
@@ -1324,7 +1386,7 @@ task automatic tti_ecc_test();
   end
   tti_write_byte(1, TABLE_TX, 7, 2, spare[2]);
   tti_read_byte(1, TABLE_TX, 7, 0, rdata);
-  expect_tti_ecc_moves(corr, uncorr, 3, 0, "single error through the window");
+  expect_tti_ecc_moves(1, corr, uncorr, 3, 0, "single error through the window");
 
   // double error in word 0: every read uncorrectable until all three bytes are written again
   tti_ecc_counts(1, corr, uncorr);
@@ -1342,7 +1404,7 @@ task automatic tti_ecc_test();
     if (rdata != {24'h0, spare[i]})
       fail($sformatf("after the repair byte %0d reads TTI_RDATA %08h", i, rdata));
   end
-  expect_tti_ecc_moves(corr, uncorr, 0, 4, "double error through the window");
+  expect_tti_ecc_moves(1, corr, uncorr, 0, 4, "double error through the window");
 
   // the live SM trace: a single error is corrected in every fetch, a double sends its word as 00
   live_word_error(0, 4, "single error in a live trace");

@@ -10,10 +10,12 @@ test-tb-line-check: model-lib
 # a value that neither reset nor software sets is most likely to matter. The others start from X,
 # which costs about a third less processor time. kd_tb_known_outputs.sv fails any run with an X or Z
 # at a checked output, so an X start cannot hide an unknown value.
-# The runs that load trail trace tables start from X too, with kd_tb_ram_preload.sv filling both
-# tables from the seed at time zero. A table byte is written by a read-modify-write of its RAM word,
-# and from X the first read of a word never written returns X, which its SECDED write-back keeps for
-# good, where a real RAM's power-up contents are replaced by the three byte writes.
+# The other runs that load trail trace tables start from X too, with kd_tb_ram_preload.sv filling
+# the table RAMs of both instances from the seed at time zero. A table byte is written by a
+# read-modify-write of its RAM word, and from X the first read of a word not yet written returns X,
+# which its write-back keeps for good, where a real RAM's power-up contents are replaced by the three
+# byte writes. The random contents also let tti and tti-ecc check that the first loads count no
+# SECDED error.
 TB_RANDOM_START := preset dreset dreset-config regs regs-presetn-status zeroize recovery-low \
 	recovery-high campaign campaign-seeds campaign-deck tti-reset recovery-tcm
 TB_TABLE_PRELOAD := tcm-levels tcm-defects tti tti-ecc tti-mfas-jump
