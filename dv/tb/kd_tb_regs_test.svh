@@ -37,6 +37,10 @@
   localparam logic [11:0] REG_RX_FLOOR0_LO = 12'h1F0;
   localparam logic [11:0] REG_BANK_LAST = 12'h1FC;
   localparam logic [11:0] REG_TCM_CTRL1 = 12'h200;
+  localparam logic [11:0] REG_TCM_CTRL6 = 12'h214;
+  localparam logic [11:0] REG_SM_TTI_CTRL = 12'h218;
+  localparam logic [11:0] REG_PM_TTI_CTRL = 12'h21C;
+  localparam logic [11:0] REG_TTI_ADDR = 12'h220;
   localparam logic [11:0] REG_TTI_WDATA = 12'h224;
   localparam logic [11:0] REG_TTI_RDATA = 12'h228;
   localparam logic [11:0] REG_TTI_STATUS = 12'h22C;
@@ -50,7 +54,12 @@
   localparam logic [11:0] REG_TCM_ALARM1 = 12'h280;
   localparam logic [11:0] REG_TCM_ALARM6 = 12'h294;
   localparam logic [11:0] REG_TCM_CNT_FIRST = 12'h300;
+  localparam logic [11:0] REG_CNT_TTI_ECC_CORR = 12'h330;
   localparam logic [11:0] REG_TCM_CNT_LAST = 12'h334;
+  localparam logic [11:0] REG_TCM_SPACE_LAST = 12'h33C;
+  // the channel window, reserved until its registers are in the map
+  localparam logic [11:0] REG_CHANNEL_FIRST = 12'h400;
+  localparam logic [11:0] REG_CHANNEL_LAST = 12'h4FC;
 
   // reset values and implemented bits
   localparam logic [31:0] RESET_ID = 32'h4B44_4F54;
@@ -61,6 +70,12 @@
   localparam logic [31:0] MASK_CTRL = 32'h0000_017F;
   localparam logic [31:0] MASK_MISMATCH_LIMIT = 32'h0000_000F;
   localparam logic [31:0] MASK_IRQ_EN = 32'h1FFF_FFFF;
+  localparam logic [31:0] MASK_TCM_CTRL = 32'h0000_3737;
+  localparam logic [31:0] MASK_TTI_CTRL = 32'h0000_3400;
+  localparam logic [31:0] MASK_TTI_ADDR = 32'h0000_373F;
+  localparam logic [31:0] MASK_TTI_WDATA = 32'h0000_00FF;
+  localparam logic [31:0] MASK_TTI_ALARM = 32'h0000_03FF;
+  localparam logic [31:0] MASK_TCM_ALARM = 32'h0000_0DFF;
 
   // STATUS
   localparam logic [31:0] STAT_LANE_ALIGN = 32'h1 << 0;
@@ -87,6 +102,7 @@
   localparam logic [31:0] ALM_OOM = 32'h1 << 3;
   localparam logic [31:0] ALM_STX_SINGLE = 32'h1 << 24;
   localparam logic [31:0] ALM_STX_DOUBLE = 32'h1 << 25;
+  localparam logic [31:0] ALM_TCM = 32'h1 << 28;
   localparam logic [31:0] ALM_IDLE = ALM_LANE_ALIGN_LOSS | ALM_OOF | ALM_OOM;
 
   // CMD and INJECT
@@ -98,6 +114,18 @@
   localparam int COMMAND_KEY_SLOT = 9;
   localparam logic [31:0] INJ_STX_SINGLE = 32'h1 << 7;
   localparam logic [31:0] INJ_STX_DOUBLE = 32'h1 << 8;
+  localparam logic [31:0] INJ_TTI_SINGLE = 32'h1 << 11;
+  localparam logic [31:0] COMMAND_TTI_WRITE = 32'h10;
+  localparam logic [31:0] COMMAND_TTI_READ = 32'h20;
+  localparam logic [31:0] COMMAND_TTI_VALIDATE = 32'h40;
+  localparam logic [31:0] COMMAND_TTI_INVALIDATE = 32'h80;
+  localparam logic [31:0] COMMAND_DM_START = 32'h400;
+  localparam int COMMAND_DM_LEVEL = 12;
+
+  // TTI_ADDR and TTI_ALARM fields
+  localparam int TTI_ADDR_LAYER = 8;
+  localparam int TTI_ADDR_TABLE = 12;
+  localparam logic [31:0] TTI_ALARM_ECC_SINGLE = 32'h1 << 8;
 
   int regs_checks = 0;
 
@@ -125,7 +153,6 @@
     if (addr >= REG_CNT_FIRST && addr <= REG_CNT_LAST) return REG_BANK;
     if (addr >= REG_PRBS_FIRST && addr <= REG_PRBS_LAST) return REG_BANK;
     if (addr >= REG_TX_CTR0_LO && addr <= REG_BANK_LAST) return REG_BANK;
-    // TCM and trail trace registers, whose own checks are left to the TCM tests
     if (addr >= REG_TCM_CTRL1 && addr <= REG_TTI_WDATA) return REG_RW;
     if (addr >= REG_TTI_RDATA && addr <= REG_TCM_STATUS6) return REG_RO;
     if (addr >= REG_DM_RESULT1 && addr <= REG_DM_RESULT6) return REG_RO;
@@ -150,12 +177,24 @@
       REG_CTRL: return MASK_CTRL;
       REG_MISMATCH_LIMIT: return MASK_MISMATCH_LIMIT;
       REG_IRQ_EN: return MASK_IRQ_EN;
-      default: return 32'hFFFF_FFFF;
+      REG_SM_TTI_CTRL, REG_PM_TTI_CTRL: return MASK_TTI_CTRL;
+      REG_TTI_ADDR: return MASK_TTI_ADDR;
+      REG_TTI_WDATA: return MASK_TTI_WDATA;
+      REG_TTI_IRQ_EN: return MASK_TTI_ALARM;
+      REG_TCM_IRQ_EN: return MASK_TCM_ALARM;
+      default: ;
     endcase
+    if (addr >= REG_TCM_CTRL1 && addr <= REG_TCM_CTRL6) return MASK_TCM_CTRL;
+    return 32'hFFFF_FFFF;
   endfunction
 
   function automatic bit is_config(input logic [11:0] addr);
-    return addr >= REG_CTRL && addr <= REG_RX_AID;
+    return (addr >= REG_CTRL && addr <= REG_RX_AID) ||
+        (addr >= REG_TCM_CTRL1 && addr <= REG_PM_TTI_CTRL);
+  endfunction
+
+  function automatic bit is_tcm_ctrl(input logic [11:0] addr);
+    return addr >= REG_TCM_CTRL1 && addr <= REG_TCM_CTRL6;
   endfunction
 
   localparam logic [11:0] RW_REGS[9] = '{
@@ -169,6 +208,29 @@
       REG_LOAD_CTR_HI,
       REG_IRQ_EN
   };
+
+  // the RW registers of the TCM and trail trace space, all with reset value zero
+  localparam logic [11:0] TCM_RW_REGS[12] = '{
+      12'h200,
+      12'h204,
+      12'h208,
+      12'h20C,
+      12'h210,
+      12'h214,
+      REG_SM_TTI_CTRL,
+      REG_PM_TTI_CTRL,
+      REG_TTI_ADDR,
+      REG_TTI_WDATA,
+      REG_TTI_IRQ_EN,
+      REG_TCM_IRQ_EN
+  };
+
+  // RX_MODE 1 and 2 start a monitor or sink on a line with no input, whose level alarms the later
+  // checks of ALARM would see, so a pattern for TCM_CTRLk keeps bits 2:1 equal.
+  function automatic logic [31:0] tcm_safe(input logic [11:0] addr, input logic [31:0] value);
+    if (is_tcm_ctrl(addr)) value[2] = value[1];
+    return value;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // APB driven straight from here, for strobes, protection and exact edges
@@ -473,6 +535,18 @@
     expect_read_refused(is_a, REG_INJECT, what);
     for (int k = 0; k < 8; k++) expect_read_refused(is_a, REG_KEY0 + 4 * k, what);
     expect_bank(is_a, '{0, 0}, '{0, 0}, what);
+    expect_tcm_space_zero(is_a, 1, what);
+  endtask
+
+  // Every mapped register of the TCM and trail trace space at zero, its reset value with the
+  // tables not valid and every level transparent. The bank words only where asked, because they
+  // hold the last snapshot.
+  task automatic expect_tcm_space_zero(input bit is_a, input bit with_bank, input string what);
+    for (logic [11:0] a = REG_TCM_CTRL1; a <= REG_TCM_SPACE_LAST; a += 4) begin
+      int kind = reg_kind(a);
+      if (kind == REG_NONE || (kind == REG_BANK && !with_bank)) continue;
+      expect_read(is_a, a, 32'h0, what);
+    end
   endtask
 
   // Both instances leave reset together, rst_n first. Transfers complete while presetn is asserted,
@@ -543,6 +617,7 @@
     bit err;
     int kind;
     int unmapped = 0;
+    int channel_unmapped = 0;
     @(posedge tb_otne.pclk);
     for (int a = 0; a < 4096; a += 4) begin
       kind = reg_kind(a);
@@ -556,10 +631,12 @@
     for (int a = 0; a < 4096; a += 4) begin
       if (reg_kind(a) != REG_NONE) continue;
       unmapped++;
+      if (a >= REG_CHANNEL_FIRST && a <= REG_CHANNEL_LAST) channel_unmapped++;
       apb_raw(is_a, 1, a, 32'hFFFF_FFFF, 4'hF, 3'b000, value, err);
       regs_check(err, $sformatf("%s: write to unmapped address %03h taken", side(is_a), a));
     end
-    $display("%s: %0d unmapped word addresses refused on read and write", side(is_a), unmapped);
+    $display("%s: %0d unmapped word addresses refused on read and write, %0d of them in the channel window",
+             side(is_a), unmapped, channel_unmapped);
 
     // nothing moved
     foreach (RW_REGS[i])
@@ -655,6 +732,204 @@
     expect_bank(is_a, '{0, 0}, '{0, 0}, "after writes");
   endtask
 
+  // The TCM and trail trace registers as read_write treats the others: RW bits kept, reserved bits
+  // zero, CFG_BUSY for the configuration set only, partial strobes refused, pprot ignored. Then
+  // writes refused by the read-only and bank registers, and the W1C alarms left at zero.
+  task automatic tcm_space_read_write(input bit is_a);
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] unused;
+    logic [31:0] patterns[4];
+    bit err;
+    foreach (TCM_RW_REGS[i]) begin
+      logic [11:0] a = TCM_RW_REGS[i];
+      patterns = '{32'hFFFF_FFFF, 32'h0, $urandom(), 32'h0};
+      patterns[3] = ~patterns[2];
+      foreach (patterns[p]) patterns[p] = tcm_safe(a, patterns[p]);
+      foreach (patterns[p]) begin
+        await_idle(is_a, "the previous handoff");
+        @(posedge tb_otne.pclk);
+        apb_raw(is_a, 1, a, patterns[p], 4'hF, 3'b000, unused, err);
+        regs_check(!err, $sformatf("%s: write of %08h to %03h refused", side(is_a), patterns[p], a
+                                   ));
+        apb_raw(is_a, 0, REG_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+        regs_check(status[21] == is_config(a), $sformatf(
+                   "%s: STATUS %08h right after a write to %03h, CFG_BUSY should be %0d",
+                   side(is_a), status, a, is_config(a)));
+        expect_read(is_a, a, patterns[p] & rw_mask(a), $sformatf("after writing %08h", patterns[p]
+                    ));
+      end
+
+      // partial strobes
+      reg_write(is_a, a, patterns[2]);
+      for (int strb = 0; strb < 15; strb++)
+      expect_write_refused(is_a, a, patterns[3], strb, "(partial strobe)");
+      expect_read(is_a, a, patterns[2] & rw_mask(a), "after writes with partial strobes");
+
+      // pprot is ignored
+      @(posedge tb_otne.pclk);
+      apb_raw(is_a, 1, a, patterns[3], 4'hF, 3'($urandom_range(1, 7)), unused, err);
+      regs_check(!err, $sformatf("%s: write to %03h with pprot set refused", side(is_a), a));
+      @(posedge tb_otne.pclk);
+      apb_raw(is_a, 0, a, 32'h0, 4'h0, 3'($urandom_range(1, 7)), value, err);
+      regs_check(!err && value == (patterns[3] & rw_mask(a)), $sformatf(
+                 "%s: read of %03h with pprot set gives %08h pslverr %0d", side(is_a), a, value,
+                 err));
+      reg_write(is_a, a, 32'h0);
+    end
+    await_idle(is_a, "the handoff of the TCM and trail trace reset values");
+
+    // read-only and bank words refuse writes, W1C alarms with nothing set stay zero
+    for (logic [11:0] a = REG_TCM_CTRL1; a <= REG_TCM_SPACE_LAST; a += 4) begin
+      int kind = reg_kind(a);
+      if (kind == REG_RO || kind == REG_BANK) begin
+        expect_write_refused(is_a, a, 32'hFFFF_FFFF, 4'hF, "(read-only)");
+        expect_write_refused(is_a, a, 32'h0, 4'hF, "(read-only)");
+      end else if (kind == REG_W1C) begin
+        reg_write(is_a, a, 32'hFFFF_FFFF);
+        for (int strb = 0; strb < 15; strb++)
+        expect_write_refused(is_a, a, 32'hFFFF_FFFF, strb, "(partial strobe)");
+      end
+    end
+    expect_tcm_space_zero(is_a, 1, "after the TCM and trail trace register pass");
+  endtask
+
+  // A trail trace command whose TTI_ADDR names no entry
+  task automatic expect_tti_refused(input bit is_a, input logic [31:0] address,
+                                    input logic [31:0] cmd, input string what);
+    logic [31:0] status;
+    reg_write(is_a, REG_TTI_ADDR, address);
+    expect_write_refused(is_a, REG_CMD, cmd, 4'hF, what);
+    get_status(is_a, status);
+    regs_check(!status[20], $sformatf("%s: CMD_BUSY set after the refused command %08h at %08h",
+                                      side(is_a), cmd, address));
+  endtask
+
+  // The refusals of the window and of DM_START, then the sticky ECC bit of TTI_ALARM set by an
+  // injected single error, kept by writes of zero and partial strobes, and cleared by writing 1.
+  // TCM6 (layer 7) is never sourced here, so its transmit table is free for the window.
+  task automatic tcm_space_commands(input bit is_a);
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] unused;
+    logic [31:0] tti_commands[4] = '{
+        COMMAND_TTI_WRITE, COMMAND_TTI_READ, COMMAND_TTI_VALIDATE, COMMAND_TTI_INVALIDATE
+    };
+    bit err;
+    int corrected;
+
+    // entries that do not exist, and writes to the accepted table
+    foreach (tti_commands[c]) begin
+      expect_tti_refused(is_a, (3 << TTI_ADDR_TABLE) | ($urandom_range(7) << TTI_ADDR_LAYER) |
+                         $urandom_range(63), tti_commands[c], "(table 3)");
+      expect_tti_refused(is_a, (0 << TTI_ADDR_TABLE) | (1 << TTI_ADDR_LAYER) | $urandom_range(63),
+                         tti_commands[c], "(PM transmit)");
+      expect_tti_refused(is_a, (1 << TTI_ADDR_TABLE) | ($urandom_range(7) << TTI_ADDR_LAYER) | 32,
+                         tti_commands[c], "(expected byte 32)");
+      expect_tti_refused(is_a, (1 << TTI_ADDR_TABLE) | ($urandom_range(7) << TTI_ADDR_LAYER) |
+                         $urandom_range(33, 63), tti_commands[c], "(expected byte above 32)");
+      if (tti_commands[c] != COMMAND_TTI_READ)
+        expect_tti_refused(is_a, (2 << TTI_ADDR_TABLE) | ($urandom_range(7) << TTI_ADDR_LAYER) |
+                           $urandom_range(63), tti_commands[c], "(accepted table)");
+    end
+    expect_read(is_a, REG_TTI_STATUS, 32'h0, "after the refused trail trace commands");
+    expect_read(is_a, REG_TTI_RDATA, 32'h0, "after the refused trail trace commands");
+
+    // the edge entries are taken: a read of the accepted table, expected byte 31, and TCM6's
+    // transmit layer validated and invalidated
+    reg_write(is_a, REG_TTI_ADDR, (2 << TTI_ADDR_TABLE) | (7 << TTI_ADDR_LAYER) | 63);
+    command(is_a, COMMAND_TTI_READ, "a read of the accepted table");
+    expect_read(is_a, REG_TTI_RDATA, 32'h0, "from an accepted trace not valid");
+    reg_write(is_a, REG_TTI_ADDR, (1 << TTI_ADDR_TABLE) | (7 << TTI_ADDR_LAYER) | 31);
+    command(is_a, COMMAND_TTI_READ, "a read of expected byte 31");
+    reg_read(is_a, REG_TTI_RDATA, value);
+    regs_check((value & ~32'hFF) == 0, $sformatf("%s: TTI_RDATA %08h from an expected table not valid",
+                                                 side(is_a), value));
+    reg_write(is_a, REG_TTI_ADDR, (0 << TTI_ADDR_TABLE) | (7 << TTI_ADDR_LAYER));
+    command(is_a, COMMAND_TTI_VALIDATE, "a validation of TCM6's transmit table");
+    for (int i = 0; i < 10 && value != 32'h80; i++) reg_read(is_a, REG_TTI_STATUS, value);
+    regs_check(value == 32'h80, $sformatf("%s: TTI_STATUS %08h after TCM6's transmit table was validated",
+                                          side(is_a), value));
+    command(is_a, COMMAND_TTI_INVALIDATE, "an invalidation of TCM6's transmit table");
+    for (int i = 0; i < 10 && value != 0; i++) reg_read(is_a, REG_TTI_STATUS, value);
+    regs_check(value == 0, $sformatf("%s: TTI_STATUS %08h after the invalidation", side(is_a),
+                                     value));
+
+    // DM_START on levels 0 and 7, on a level in pass mode, and while CFG_BUSY is set
+    expect_write_refused(is_a, REG_CMD, COMMAND_DM_START, 4'hF, "(DM_LEVEL 0)");
+    expect_write_refused(is_a, REG_CMD, COMMAND_DM_START | (7 << COMMAND_DM_LEVEL), 4'hF,
+                         "(DM_LEVEL 7)");
+    for (int level = 1; level <= 6; level++)
+    expect_write_refused(is_a, REG_CMD, COMMAND_DM_START | (level << COMMAND_DM_LEVEL), 4'hF,
+                         "(DM_MODE pass)");
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, REG_TCM_CTRL1, 32'h20, 4'hF, 3'b000, unused, err);
+    apb_raw(is_a, 1, REG_CMD, COMMAND_DM_START | (1 << COMMAND_DM_LEVEL), 4'hF, 3'b000, unused,
+            err);
+    regs_check(err, $sformatf("%s: DM_START on TCM1 taken while CFG_BUSY was set", side(is_a)));
+    reg_write(is_a, REG_TCM_CTRL1, 32'h0);
+    await_idle(is_a, "TCM1 back in pass mode");
+    expect_read(is_a, REG_TCM_STATUS1, 32'h0, "after the refused delay measurement starts");
+
+    // a single error in TCM6's transmit word 0, found by a read
+    command(is_a, COMMAND_SNAPSHOT, "a snapshot before the trail trace injection");
+    reg_read(is_a, REG_CNT_TTI_ECC_CORR, value);
+    corrected = value;
+    reg_write(is_a, REG_INJECT, INJ_TTI_SINGLE);
+    await_idle(is_a, "the trail trace injection");
+    reg_write(is_a, REG_TTI_ADDR, (0 << TTI_ADDR_TABLE) | (7 << TTI_ADDR_LAYER) | 1);
+    reg_write(is_a, REG_TTI_WDATA, 32'h5A);
+    command(is_a, COMMAND_TTI_WRITE, "the write that stores the error");
+    command(is_a, COMMAND_TTI_READ, "a read of the word with the error");
+    expect_read(is_a, REG_TTI_RDATA, 32'h5A, "from a word with a single error");
+    for (int i = 0; i < 20 && value != TTI_ALARM_ECC_SINGLE; i++)
+      reg_read(is_a, REG_TTI_ALARM, value);
+    regs_check(value == TTI_ALARM_ECC_SINGLE, $sformatf(
+               "%s: TTI_ALARM %08h after a corrected read", side(is_a), value));
+    command(is_a, COMMAND_SNAPSHOT, "a snapshot after the trail trace injection");
+    expect_read(is_a, REG_CNT_TTI_ECC_CORR, corrected + 1, "after one corrected read");
+
+    // the byte written again repairs the word, and its read half finds the error once more
+    command(is_a, COMMAND_TTI_WRITE, "the repair of the word");
+    command(is_a, COMMAND_TTI_READ, "a read of the repaired word");
+    command(is_a, COMMAND_SNAPSHOT, "a snapshot after the repair");
+    expect_read(is_a, REG_CNT_TTI_ECC_CORR, corrected + 2, "after the repair");
+    expect_read(is_a, REG_TTI_RDATA, 32'h5A, "from the repaired word");
+
+    // kept through writes of zero, of the other bits and with partial strobes
+    reg_write(is_a, REG_TTI_ALARM, 32'h0);
+    expect_read(is_a, REG_TTI_ALARM, TTI_ALARM_ECC_SINGLE, "after writing zero");
+    reg_write(is_a, REG_TTI_ALARM, ~TTI_ALARM_ECC_SINGLE);
+    expect_read(is_a, REG_TTI_ALARM, TTI_ALARM_ECC_SINGLE, "after writing 1 to every other bit");
+    for (int strb = 0; strb < 15; strb++)
+    expect_write_refused(is_a, REG_TTI_ALARM, 32'hFFFF_FFFF, strb, "(partial strobe)");
+    expect_read(is_a, REG_TTI_ALARM, TTI_ALARM_ECC_SINGLE, "after partial-strobe clears");
+
+    // ALARM bit 28 follows it and cannot be cleared on its own, and TTI_IRQ_EN raises irq
+    reg_read(is_a, REG_ALARM, value);
+    regs_check(value[28], $sformatf("%s: ALARM %08h with a trail trace alarm set", side(is_a),
+                                    value));
+    reg_write(is_a, REG_ALARM, ALM_TCM);
+    reg_read(is_a, REG_ALARM, value);
+    regs_check(value[28], $sformatf("%s: ALARM %08h after writing 1 to bit 28 alone", side(is_a),
+                                    value));
+    reg_write(is_a, REG_TTI_IRQ_EN, TTI_ALARM_ECC_SINGLE);
+    repeat (2) @(posedge tb_otne.pclk);
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b1, $sformatf(
+               "%s: irq low with the trail trace alarm enabled", side(is_a)));
+    reg_write(is_a, REG_TTI_ALARM, TTI_ALARM_ECC_SINGLE);
+    expect_read(is_a, REG_TTI_ALARM, 32'h0, "after writing 1 to its bit");
+    reg_read(is_a, REG_ALARM, value);
+    regs_check(!value[28], $sformatf("%s: ALARM %08h with every TCM and trail trace alarm clear",
+                                     side(is_a), value));
+    repeat (2) @(posedge tb_otne.pclk);
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b0, $sformatf(
+               "%s: irq high after the trail trace alarm was cleared", side(is_a)));
+    reg_write(is_a, REG_TTI_IRQ_EN, 32'h0);
+    reg_write(is_a, REG_TTI_ADDR, 32'h0);
+    reg_write(is_a, REG_TTI_WDATA, 32'h0);
+  endtask
+
   // staging, refused commands, and the command handshake held open
   task automatic staging_and_commands(input bit is_a);
     logic [31:0] status;
@@ -734,6 +1009,8 @@
     expect_read_refused(is_a, REG_CNT_FIRST, "(CMD_BUSY)");
     expect_read_refused(is_a, REG_PRBS_FIRST, "(CMD_BUSY)");
     expect_read_refused(is_a, REG_BANK_LAST, "(CMD_BUSY)");
+    expect_read_refused(is_a, REG_TCM_CNT_FIRST, "(CMD_BUSY)");
+    expect_read_refused(is_a, REG_TCM_CNT_LAST, "(CMD_BUSY)");
     expect_read(is_a, REG_ID, RESET_ID, "with a command in flight");
     get_status(is_a, status);
     regs_check(status[20], $sformatf("%s: STATUS %08h, CMD_BUSY cleared with clk stopped",
@@ -842,6 +1119,11 @@
     reg_write(1, REG_LOF_THR, 32'h0003_0004);
     reg_write(1, REG_IRQ_EN, ALM_OOF);
     stage_key(1, 64'h0123_4567_89AB_CDEF);
+    reg_write(1, REG_TTI_ADDR, (7 << TTI_ADDR_LAYER) | 1);
+    command(1, COMMAND_TTI_READ, "a trace read before the management reset");
+    expect_read(1, REG_TTI_RDATA, 32'h5A, "before the management reset");
+    foreach (TCM_RW_REGS[i]) reg_write(1, TCM_RW_REGS[i], tcm_safe(TCM_RW_REGS[i], rw_mask(
+                                       TCM_RW_REGS[i])));
     await_idle(1, "the configuration before the management reset");
     regs_check(tb_otne.a_irq === 1'b1, "A: irq low with OOF enabled");
 
@@ -967,6 +1249,7 @@
     expect_read_refused(is_a, REG_INJECT, what);
     for (int k = 0; k < 8; k++) expect_read_refused(is_a, REG_KEY0 + 4 * k, what);
     expect_bank(is_a, tx_loaded, rx_loaded, what);
+    expect_tcm_space_zero(is_a, 0, what);
   endtask
 
   // Sticky alarms, their clear and the interrupt on the transmit delay buffer's error counts,
@@ -1071,6 +1354,7 @@
   // and the bank are cleared, and the bank and commands wait for DP_READY.
   task automatic datapath_resets();
     logic [31:0] written[9];
+    logic [31:0] tcm_written[12];
     logic [31:0] value;
     logic [31:0] status;
     logic [31:0] alarm;
@@ -1088,6 +1372,12 @@
     written[8] = ALM_STX_SINGLE;
     foreach (RW_REGS[i]) reg_write(1, RW_REGS[i], written[i]);
     for (int k = 0; k < 4; k++) reg_write(1, REG_KEY0 + 4 * k, $urandom());
+    reg_write(1, REG_TTI_ADDR, (7 << TTI_ADDR_LAYER) | 1);
+    command(1, COMMAND_TTI_READ, "a trace read before the datapath reset");
+    foreach (TCM_RW_REGS[i]) begin
+      tcm_written[i] = tcm_safe(TCM_RW_REGS[i], $urandom() & rw_mask(TCM_RW_REGS[i]));
+      reg_write(1, TCM_RW_REGS[i], tcm_written[i]);
+    end
     await_idle(1, "the configuration before the datapath reset");
     reg_read(1, REG_ALARM, alarm);
     regs_check(tb_otne.a_irq === 1'b1, "A: irq low with a set alarm enabled");
@@ -1106,6 +1396,13 @@
     regs_check(tb_otne.a_irq === 1'b1, "A: irq low during the datapath reset");
     expect_read_refused(1, REG_CNT_FIRST, "(DP_READY clear)");
     expect_read_refused(1, REG_TX_CTR0_LO, "(DP_READY clear)");
+    expect_read_refused(1, REG_TCM_CNT_FIRST, "(DP_READY clear)");
+    expect_read_refused(1, REG_TCM_CNT_LAST, "(DP_READY clear)");
+    foreach (TCM_RW_REGS[i])
+    expect_read(1, TCM_RW_REGS[i], tcm_written[i], "during the datapath reset");
+    expect_read(1, REG_TTI_RDATA, 32'h5A, "during the datapath reset");
+    for (logic [11:0] a = REG_TTI_STATUS; a <= REG_DM_RESULT6; a += 4)
+    if (reg_kind(a) == REG_RO) expect_read(1, a, 32'h0, "during the datapath reset");
     expect_write_refused(1, REG_CMD, COMMAND_SNAPSHOT, 4'hF, "(DP_READY clear)");
     expect_write_refused(1, REG_INJECT, INJ_STX_SINGLE, 4'hF, "(DP_READY clear)");
     reg_write(1, REG_ALARM, 32'hFFFF_FFFF);
@@ -1128,6 +1425,9 @@
                  STAT_CFG_BUSY | STAT_CMD_BUSY | STAT_SLOT_READY, STAT_DP_READY | STAT_CFG_BUSY);
     await_idle(1, "the handoff after the datapath reset");
     foreach (RW_REGS[i]) expect_read(1, RW_REGS[i], written[i], "after the datapath reset");
+    foreach (TCM_RW_REGS[i])
+    expect_read(1, TCM_RW_REGS[i], tcm_written[i], "after the datapath reset");
+    expect_read(1, REG_TTI_RDATA, 32'h5A, "after the datapath reset");
     expect_staging(1, 8'h0F, staged, "after the datapath reset");
     reg_read(1, REG_ALARM, value);
     regs_check(value == ALM_IDLE, $sformatf(
@@ -1199,6 +1499,7 @@
   endtask
 
   task automatic registers_test();
+    int checks_before;
     fork
       watch_pready();
     join_none
@@ -1214,6 +1515,17 @@
         read_write(1);
         read_write(0);
       join
+      checks_before = regs_checks;
+      fork
+        tcm_space_read_write(1);
+        tcm_space_read_write(0);
+      join
+      fork
+        tcm_space_commands(1);
+        tcm_space_commands(0);
+      join
+      $display("%0d checks of the TCM and trail trace registers on both instances",
+               regs_checks - checks_before);
       staging_and_commands(1);
       key_loads(1);
       management_resets();
