@@ -69,6 +69,7 @@ module tb_ohp;
   wire [  3:0] ev_sm_bei;
   wire [  3:0] ev_pm_bip;
   wire [  3:0] ev_pm_bei;
+  reg          gcc_rx_en = 1'b0;
 
   kd_ohp dut (
       .clk          (clk),
@@ -110,7 +111,8 @@ module tb_ohp;
       .ev_sm_bip    (ev_sm_bip),
       .ev_sm_bei    (ev_sm_bei),
       .ev_pm_bip    (ev_pm_bip),
-      .ev_pm_bei    (ev_pm_bei)
+      .ev_pm_bei    (ev_pm_bei),
+      .gcc_rx_en    (gcc_rx_en)
   );
 
   int errors = 0;
@@ -409,6 +411,11 @@ module tb_ohp;
     pm_fr[f][2*4080+11] = {4'($urandom_range(15)), (f >= 44 && f <= 49), pm_stat_of(f)};
   endtask
 
+  // frames in which the key-exchange channel receives
+  bit gcc_on[PM_FRAMES];
+  int gcc_zero_frames = 0;
+  int gcc_ais_frames = 0;
+
   task automatic drive_pm();
     for (int f = 0; f < PM_FRAMES; f++) begin
       build_pm(f);
@@ -430,6 +437,9 @@ module tb_ohp;
         tcm_ais_req = (f == 57 && w == 300);
         if (!in_frame) pm_ok[f] = 1'b0;
         if (f == 66) valid_pct = 100;
+        // the key-exchange channel receives in a few frames, two of them under ODU-AIS
+        if (w == 0) gcc_rx_en = (f >= 20 && f <= 23) || (f >= 50 && f <= 53);
+        gcc_on[f] = gcc_rx_en;
         pmr_in_valid = 1'b1;
         pmr_in_data = pack_word(pm_fr[f], w);
         pmr_in_sb = make_sb(w, in_frame, in_mframe, 1'b1);
@@ -541,10 +551,15 @@ module tb_ohp;
           if (c > 3824) v = 8'h00;
           else if (row == 0 && c >= 8 && c <= 14) v = 8'h00;
           else if (pm_ais[f] && !(row == 0 && c <= 7)) v = 8'hFF;
+          else if (gcc_on[f] && row == 3 && c <= 4) v = 8'h00;
           exp[319-8*b-:8] = v;
         end
         check(cli_data == exp, $sformatf("client frame %0d word %0d (AIS %0d)", f, w, pm_ais[f]));
         if (w == 0 && pm_ais[f]) seen_ais_frames++;
+        if (w == 306 && gcc_on[f]) begin
+          if (pm_ais[f]) gcc_ais_frames++;
+          else gcc_zero_frames++;
+        end
         cli_words++;
         if (w == WORDS - 1) begin
           cli_word  <= 0;
@@ -684,6 +699,8 @@ module tb_ohp;
     check(seen_lck > 0 && seen_oci > 0 && seen_pm_bdi > 0, "LCK, OCI or PM BDI never declared");
     check(seen_ais_frames >= 10, $sformatf("only %0d AIS frames", seen_ais_frames));
     check(exp_pm_bip_sum > 0 && exp_pm_bei_sum > 0, "no PM BIP or BEI counted");
+    check(gcc_zero_frames == 4 && gcc_ais_frames == 4, $sformatf(
+          "channel bytes zero in %0d frames and under AIS in %0d", gcc_zero_frames, gcc_ais_frames));
     check(
         pm_ais[51] && pm_ais[53] && pm_ais[56] && pm_ais[58] && pm_ais[60] && pm_ais[61] && !pm_ais[62] && !pm_ais[5] && !pm_ais[45],
         "AIS frames not as planned");

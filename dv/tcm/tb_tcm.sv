@@ -16,6 +16,9 @@ module tb_tcm;
   localparam SB_INM = 27;
   localparam SB_LALIGN = 28;
   localparam SB_BREAK = 29;
+  localparam SB_BAD = 30;
+  localparam GCC_WORD = 306;
+  localparam [31:0] GCC_FLAGS = 32'h7E7E_7E7E;
 
   // codes
   localparam [2:0] STAT_LTC = 3'b000;
@@ -91,6 +94,14 @@ module tb_tcm;
   wire [     5:0] ev_dm_failed;
   wire [    23:0] ev_bip;
   wire [    23:0] ev_bei;
+  reg             gcc_tx_en = 1'b0;
+  reg  [    31:0] gcc_tx_word = '0;
+  reg             gcc_tx_avail = 1'b0;
+  wire            gcc_tx_pop;
+  reg             gcc_rx_en = 1'b0;
+  wire            gcc_rx_valid;
+  wire [    31:0] gcc_rx_word;
+  wire            gcc_rx_gap;
 
   kd_tcm dut (
       .clk          (clk),
@@ -145,7 +156,15 @@ module tb_tcm;
       .ev_dm_done   (ev_dm_done),
       .ev_dm_failed (ev_dm_failed),
       .ev_bip       (ev_bip),
-      .ev_bei       (ev_bei)
+      .ev_bei       (ev_bei),
+      .gcc_tx_en    (gcc_tx_en),
+      .gcc_tx_word  (gcc_tx_word),
+      .gcc_tx_avail (gcc_tx_avail),
+      .gcc_tx_pop   (gcc_tx_pop),
+      .gcc_rx_en    (gcc_rx_en),
+      .gcc_rx_valid (gcc_rx_valid),
+      .gcc_rx_word  (gcc_rx_word),
+      .gcc_rx_gap   (gcc_rx_gap)
   );
 
   int errors = 0;
@@ -436,6 +455,18 @@ module tb_tcm;
     end
   end
 
+  // key-exchange channel bytes of the receive frame under way, and the items expected out
+  typedef struct {
+    longint unsigned at;
+    bit gap;
+    logic [31:0] word;
+  } gcc_item_t;
+  gcc_item_t gcc_rx_exp[$];
+  bit g_seen = 0, g_ok = 0;
+  logic [31:0] g_bytes = '0;
+  int cov_gcc_gap_unqual = 0, cov_gcc_gap_bad = 0, cov_gcc_items = 0, cov_gcc_bad_other = 0;
+  int items_before_gcc = 0;
+
   task automatic rx_word();
     int w = rx_in_sb[SB_WIDX+:9];
     bit good = rx_in_sb[SB_INF] && rx_in_sb[SB_INM] && rx_in_sb[SB_LALIGN] && !rx_in_sb[SB_BREAK];
@@ -444,10 +475,17 @@ module tb_tcm;
     if (w == 0) begin
       bit fas = (rx_in_data[319-:48] == 48'hF6F6F6_282828);
       logic [11:0] mode_prev = rx_mode_now;
+      bit gcc_frame_ok = g_seen && g_ok;
 
       // decision on the frame before
+      g_seen = 0;
       if (q_stage != 0) begin
         bit qual = (q_stage == 3) && q_ok && good && fas;
+        if (gcc_rx_en) begin
+          gcc_rx_exp.push_back('{cycle, !(qual && gcc_frame_ok), g_bytes});
+          if (!qual) cov_gcc_gap_unqual++;
+          else if (!gcc_frame_ok) cov_gcc_gap_bad++;
+        end
         rx_mode_now = cfg_rx_mode;
         if (qual) begin
           cov_qual++;
@@ -501,6 +539,10 @@ module tb_tcm;
       q_pm_tti = get_byte(rx_in_data, 9);
       q_bip = rx_bip;
       q_bip_ok = rx_bip_ok;
+    end else if (w == GCC_WORD) begin
+      g_seen  = 1;
+      g_ok    = good && (rx_in_sb[SB_BAD+39-:4] == 4'h0);
+      g_bytes = rx_in_data[319-:32];
     end
 
     // sunk fields leave as zeros
@@ -549,6 +591,20 @@ module tb_tcm;
     int w = tx_in_sb[SB_WIDX+:9];
     logic [319:0] out = tx_in_data;
     bit iae, brk_start;
+
+    // key-exchange channel: the buffer head, or flags when it is empty
+    check(gcc_tx_pop == (w == GCC_WORD && gcc_tx_en), $sformatf(
+          "gcc_tx_pop %0d on word %0d", gcc_tx_pop, w));
+    if (w == GCC_WORD && gcc_tx_en) begin
+      if (gcc_buffer.size() != 0) begin
+        out[319-:32] = gcc_buffer[0];
+        gcc_popped   = 1;
+        cov_gcc_sent++;
+      end else begin
+        out[319-:32] = GCC_FLAGS;
+        cov_gcc_flags++;
+      end
+    end
 
     if (w == 0) begin
       t_frame++;
@@ -624,6 +680,21 @@ module tb_tcm;
     tx_exp.push_back('{cycle, out, tx_in_sb});
   endtask
 
+  // The bench stands in for the clk side of the crossing. The buffer changes only at the falling
+  // edge, so the stage takes its head at the rising edge without a race.
+  logic [31:0] gcc_buffer[$];
+  bit gcc_popped = 0;
+  int gcc_fill = 2;
+  int cov_gcc_sent = 0, cov_gcc_flags = 0;
+
+  always @(negedge clk) begin
+    if (gcc_popped) void'(gcc_buffer.pop_front());
+    gcc_popped = 0;
+    while (gcc_buffer.size() < gcc_fill) gcc_buffer.push_back($urandom);
+    gcc_tx_avail = (gcc_buffer.size() != 0);
+    gcc_tx_word  = gcc_tx_avail ? gcc_buffer[0] : $urandom;
+  end
+
   // trail trace bytes handed to the transmit stage
   always @(posedge clk) begin
     if (tx_tti_valid) begin
@@ -670,6 +741,22 @@ module tb_tcm;
         check(rx_out_sb == e.sb, "receive sideband");
         check(rx_out_data == e.data, $sformatf(
               "receive word %0d: differs in %h", e.sb[SB_WIDX+:9], rx_out_data ^ e.data));
+      end
+    end
+    if (rst_n && gcc_rx_valid) begin
+      cov_gcc_items++;
+      if (gcc_rx_exp.size() == 0) check(0, "channel item with no frame decided");
+      else begin
+        gcc_item_t e;
+        e = gcc_rx_exp.pop_front();
+        check(cycle - e.at == 2, $sformatf("channel item %0d cycles after word 0", cycle - e.at));
+        check(gcc_rx_gap == e.gap && (e.gap || gcc_rx_word == e.word), $sformatf(
+              "channel item gap %0d word %h, expected gap %0d word %h",
+              gcc_rx_gap,
+              gcc_rx_word,
+              e.gap,
+              e.word
+              ));
       end
     end
     if (rst_n && rx_tti_valid) begin
@@ -788,6 +875,15 @@ module tb_tcm;
 
   // transmit breaks: frame, first and last word
   int b_frame[$], b_first[$], b_last[$];
+
+  task automatic clear_faults();
+    f_frame.delete();
+    f_word.delete();
+    f_kind.delete();
+    b_frame.delete();
+    b_first.delete();
+    b_last.delete();
+  endtask
 
   task automatic next_level_content(input int k);
     logic [2:0] stats[6] = '{STAT_LTC, STAT_NORMAL, STAT_IAE, STAT_LCK, STAT_OCI, STAT_AIS};
@@ -923,6 +1019,17 @@ module tb_tcm;
       "start6": start_dm(6);
       "start7": start_dm(7);
       "dm6_pass": cfg_dm_mode[2*(6-1)+:2] = DM_PASS;
+      "gcc_on": begin
+        gcc_tx_en = 1'b1;
+        gcc_rx_en = 1'b1;
+      end
+      "gcc_off": begin
+        gcc_tx_en = 1'b0;
+        gcc_rx_en = 1'b0;
+      end
+      "gcc_starve": gcc_fill = 0;
+      "gcc_one": gcc_fill = 1;
+      "gcc_full": gcc_fill = 2;
       default: $fatal(1, "unknown hook %s", what);
     endcase
   endtask
@@ -987,7 +1094,8 @@ module tb_tcm;
             2: aligned = 0;
             3: brk = 1;
             4: rx_fr[0][319-:8] = 8'h00;
-            default: jump_to = w + 100;
+            5: jump_to = w + 100;
+            default: ;
           endcase
         end
         for (int i = 0; i < b_frame.size(); i++)
@@ -1015,6 +1123,15 @@ module tb_tcm;
           rx_in_valid = 1'b1;
           rx_in_data  = rx_fr[w];
           rx_in_sb    = make_sb(w, mfas, in_frame, in_mframe, aligned, brk);
+          // uncorrectable bytes: kind 6 on one of the channel bytes, kind 7 on the byte after them
+          for (int i = 0; i < f_frame.size(); i++) begin
+            if (f_frame[i] != frame_no || f_word[i] != w) continue;
+            if (f_kind[i] == 6) rx_in_sb[SB_BAD+39-$urandom_range(3)] = 1'b1;
+            if (f_kind[i] == 7) begin
+              rx_in_sb[SB_BAD+39-4] = 1'b1;
+              cov_gcc_bad_other++;
+            end
+          end
         end
         @(negedge clk);
         tx_in_valid  = 1'b0;
@@ -1114,6 +1231,27 @@ module tb_tcm;
       run_frames(90);
     endtask
 
+    // key-exchange channel bytes: inserted words and flags on transmit, items and gaps on receive
+    task scenario_gcc();
+      int base = frame_no;
+      items_before_gcc = cov_gcc_items;
+      clear_faults();
+      hook(base + 1, 200, "gcc_on");
+      hook(base + 4, 100, "gcc_starve");
+      hook(base + 8, 100, "gcc_one");
+      hook(base + 9, 100, "gcc_full");
+      add_fault(base + 3, GCC_WORD, 6);
+      add_fault(base + 5, GCC_WORD, 7);
+      add_fault(base + 7, GCC_WORD, 0);
+      add_fault(base + 9, 102, 2);
+      add_fault(base + 11, 250, 5);  // word 306 skipped, the frame still qualifies
+      add_fault(base + 13, GCC_WORD, 6);
+      add_fault(base + 14, 0, 4);
+      add_fault(base + 15, 0, 0);
+      hook(base + 16, 350, "gcc_off");
+      run_frames(20);
+    endtask
+
     // measurements through the loopback line, with the results, refusals and failures
     // The receive input takes a transmit output word at the next edge when the line has no delay, so
     // a word 102 reaches the receive input TX_DELAY + delay cycles after it entered the transmit stage. A result counts the frames
@@ -1150,8 +1288,7 @@ module tb_tcm;
       cfg_tx_mode = '0;
       cfg_dm_mode = {6{DM_ORIGINATE[1:0]}};
       loop_mode   = 1;
-      f_frame.delete();
-      b_frame.delete();
+      clear_faults();
       run_frames(2);
 
       // results through 0, 1 and 100 frames and odd cycles of line delay
@@ -1277,6 +1414,7 @@ module tb_tcm;
     if (part == "all" || part == "levels") sequences.scenario_levels();
     if (part == "all" || part == "dm") sequences.scenario_dm();
     if (part == "all" || part == "limit") sequences.scenario_limit();
+    if (part == "all" || part == "gcc") sequences.scenario_gcc();
     repeat (20) @(negedge clk);
 
     // every output word checked
@@ -1284,6 +1422,7 @@ module tb_tcm;
     check(tx_exp.size() == 0 && rx_exp.size() == 0, $sformatf(
           "%0d transmit and %0d receive words never came out", tx_exp.size(), rx_exp.size()));
     check(exp_tti.size() == 0, $sformatf("%0d trail trace hand-offs missing", exp_tti.size()));
+    check(gcc_rx_exp.size() == 0, $sformatf("%0d channel items missing", gcc_rx_exp.size()));
 
     // the scenarios reached what they were written for
     if (part == "all" || part == "levels") begin
@@ -1315,6 +1454,15 @@ module tb_tcm;
             "lom") && cov_dm_fail.exists("lane") && cov_dm_fail.exists("mode"),
             "a measurement failure never seen");
     end
+    if (part == "all" || part == "gcc") begin
+      check(items_before_gcc == 0, "channel items while the channel was off");
+      check(
+          cov_gcc_sent >= 10 && cov_gcc_flags >= 2 && cov_gcc_items >= 12, $sformatf(
+          "channel words sent %0d, flags %0d, items %0d", cov_gcc_sent, cov_gcc_flags, cov_gcc_items
+          ));
+      check(cov_gcc_gap_unqual >= 3 && cov_gcc_gap_bad >= 3 && cov_gcc_bad_other == 1, $sformatf(
+            "channel gaps unqualified %0d, bad bytes %0d", cov_gcc_gap_unqual, cov_gcc_gap_bad));
+    end
     if (part == "all" || part == "limit") begin
       check(cov_dm_fail.exists("limit"), "the time limit never reached");
       check(st_dm_failed[5] && !st_dm_running[5] && !st_dm_done[5], "TCM6 not failed at the limit");
@@ -1331,6 +1479,8 @@ module tb_tcm;
              status_checked, status_skipped, cov_ais_req, cov_dm_fail, cov_dm_refused);
     $display("transmit IAE fields %0d insertions %0d zero trail trace frames %0d loopback bits %0d",
              cov_tx_iae, cov_tx_inj, cov_tti_zero, cov_tx_loop);
+    $display("channel words sent %0d flags %0d, items %0d, gaps unqualified %0d bad bytes %0d",
+             cov_gcc_sent, cov_gcc_flags, cov_gcc_items, cov_gcc_gap_unqual, cov_gcc_gap_bad);
     if (errors == 0) $display("KD-PASS tb_tcm");
     else $display("KD-FAIL tb_tcm: %0d errors", errors);
     $finish;

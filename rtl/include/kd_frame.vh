@@ -60,6 +60,12 @@ localparam KD_PM_TTI_BYTE = 9;
 localparam KD_PM_BIP_BYTE = 10;
 localparam KD_PM_STAT_BYTE = 11;
 
+// GCC1 and GCC2 in row 4 columns 1-4 (word 306 bytes 0-3), the key-exchange channel
+localparam KD_GCC_WORD = 306;
+localparam KD_GCC_BYTES = 4;
+localparam KD_GCC_W = 32;
+localparam [31:0] KD_GCC_FLAGS = 32'h7E7E_7E7E;
+
 // OPU overhead, columns 15-16 of every row
 localparam KD_OPU_OH_BYTE = 14;
 

@@ -3,7 +3,8 @@
 // part checks the ODU overhead after decryption and drives the client, with ODU-AIS as the
 // consequent action. The receive SM BIP result and the local defects go back to the transmitter.
 // Both SM BIP-8 calculators are shared with the TCM levels, and the squelch also takes the TCM
-// sinks' request and the SM and PM TIM actions.
+// sinks' request and the SM and PM TIM actions. The receive PM part clears the key-exchange
+// channel bytes toward the client while the channel receives.
 module kd_ohp (
     clk,
     rst_n,
@@ -44,7 +45,8 @@ module kd_ohp (
     ev_sm_bip,
     ev_sm_bei,
     ev_pm_bip,
-    ev_pm_bei
+    ev_pm_bei,
+    gcc_rx_en
 );
 
   `include "kd_frame.vh"
@@ -95,6 +97,8 @@ module kd_ohp (
   output wire [3:0] ev_sm_bei;
   output wire [3:0] ev_pm_bip;
   output wire [3:0] ev_pm_bei;
+  // key-exchange channel receiving
+  input wire gcc_rx_en;
 
   wire [3:0] ohp_bei_local;
   reg        ohp_bdi_local;
@@ -161,7 +165,8 @@ module kd_ohp (
       .st_oci    (st_oci),
       .st_pm_bdi (st_pm_bdi),
       .ev_pm_bip (ev_pm_bip),
-      .ev_pm_bei (ev_pm_bei)
+      .ev_pm_bei (ev_pm_bei),
+      .gcc_rx_en (gcc_rx_en)
   );
 
 endmodule

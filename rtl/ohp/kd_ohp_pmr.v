@@ -2,6 +2,7 @@
 // over the plaintext, the far-end BEI and BDI, and the STAT value accepted after three equal
 // frames. The client side clears the OTU overhead and FEC area, and replaces the ODU with ODU-AIS
 // for whole frames. We take that decision on word 0 from everything seen since the previous word 0.
+// While the key-exchange channel receives, bytes 0-3 of word 306 go to the client as zeros.
 module kd_ohp_pmr (
     clk,
     rst_n,
@@ -20,7 +21,8 @@ module kd_ohp_pmr (
     st_oci,
     st_pm_bdi,
     ev_pm_bip,
-    ev_pm_bei
+    ev_pm_bei,
+    gcc_rx_en
 );
 
   `include "kd_frame.vh"
@@ -45,6 +47,7 @@ module kd_ohp_pmr (
   output wire st_pm_bdi;
   output reg [KD_BEI_W-1:0] ev_pm_bip;
   output reg [KD_BEI_W-1:0] ev_pm_bei;
+  input wire gcc_rx_en;
 
   localparam STAT_FRAMES = 3;
 
@@ -188,6 +191,7 @@ module kd_ohp_pmr (
   reg [    KD_WORD_W-1:0] data_s1;
   reg [KD_WORD_BYTES-1:0] zero_s1;
   reg [KD_WORD_BYTES-1:0] ones_s1;
+  reg                     gcc_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,20 +208,27 @@ module kd_ohp_pmr (
       data_s1 <= in_data;
       zero_s1 <= zero_mask;
       ones_s1 <= ones_mask;
+      gcc_s1  <= gcc_rx_en && (widx == KD_GCC_WORD[KD_WIDX_W-1:0]);
     end
   end
 
-  // client word
+  // Client word. The channel bytes are cleared like the security overhead before the squelch,
+  // so ODU-AIS still fills them with ones.
   reg     [KD_WORD_W-1:0] cli_next;
+  reg     [KD_WORD_W-1:0] cli_bytes;
   integer                 byte_idx;
   always @* begin
+    cli_bytes = data_s1;
+    if (gcc_s1) begin
+      cli_bytes[KD_WORD_W-1-:KD_GCC_W] = {KD_GCC_W{1'b0}};
+    end
     for (byte_idx = 0; byte_idx < 40; byte_idx = byte_idx + 1) begin
       if (zero_s1[39-byte_idx]) begin
         cli_next[319-8*byte_idx-:8] = 8'h00;
       end else if (ais_frame_q && ones_s1[39-byte_idx]) begin
         cli_next[319-8*byte_idx-:8] = KD_AIS_BYTE;
       end else begin
-        cli_next[319-8*byte_idx-:8] = data_s1[319-8*byte_idx-:8];
+        cli_next[319-8*byte_idx-:8] = cli_bytes[319-8*byte_idx-:8];
       end
     end
   end

@@ -1,7 +1,8 @@
 // Tandem connection monitoring for the six TCM levels of the ODU. The transmit stage sits after
 // the SM overhead and writes the fields of the sourced levels, the DMti bits and the trail trace
 // bytes. The receive stage sits after the SM check, qualifies each frame, checks the monitored and
-// sunk levels, zeros the sunk fields toward the client, and runs the delay measurements.
+// sunk levels, zeros the sunk fields toward the client, and runs the delay measurements. Both stages
+// also carry the key-exchange channel bytes in word 306.
 module kd_tcm (
     clk,
     rst_n,
@@ -55,7 +56,15 @@ module kd_tcm (
     ev_dm_done,
     ev_dm_failed,
     ev_bip,
-    ev_bei
+    ev_bei,
+    gcc_tx_en,
+    gcc_tx_word,
+    gcc_tx_avail,
+    gcc_tx_pop,
+    gcc_rx_en,
+    gcc_rx_valid,
+    gcc_rx_word,
+    gcc_rx_gap
 );
 
   `include "kd_frame.vh"
@@ -121,6 +130,15 @@ module kd_tcm (
   output wire [KD_TCM_LEVELS-1:0] ev_dm_failed;
   output wire [KD_TCM_LEVELS*KD_TCM_BEI_W-1:0] ev_bip;
   output wire [KD_TCM_LEVELS*KD_TCM_BEI_W-1:0] ev_bei;
+  // key-exchange channel words
+  input wire gcc_tx_en;
+  input wire [KD_GCC_W-1:0] gcc_tx_word;
+  input wire gcc_tx_avail;
+  output wire gcc_tx_pop;
+  input wire gcc_rx_en;
+  output wire gcc_rx_valid;
+  output wire [KD_GCC_W-1:0] gcc_rx_word;
+  output wire gcc_rx_gap;
 
   localparam FIELD_W = 8 * KD_TCM_FIELD_BYTES;
 
@@ -133,27 +151,31 @@ module kd_tcm (
   wire tcm_tx_dm_word;
 
   kd_tcm_tx u_tx (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg_tx_mode(cfg_tx_mode),
-      .cfg_dm_mode(cfg_dm_mode),
-      .inj_tcm_bip(inj_tcm_bip),
-      .in_valid   (tx_in_valid),
-      .in_data    (tx_in_data),
-      .in_sb      (tx_in_sb),
-      .out_valid  (tx_out_valid),
-      .out_data   (tx_out_data),
-      .out_sb     (tx_out_sb),
-      .tx_bip     (tx_bip),
-      .tti_valid  (tx_tti_valid),
-      .tti_mfas   (tx_tti_mfas),
-      .tti_bytes  (tx_tti_bytes),
-      .bei_back   (tcm_bei_back),
-      .bdi_back   (tcm_bdi_back),
-      .dm_loop    (tcm_dm_loop),
-      .dm_send    (tcm_dm_send),
-      .dm_mode    (tcm_dm_mode),
-      .dm_word    (tcm_tx_dm_word)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_tx_mode (cfg_tx_mode),
+      .cfg_dm_mode (cfg_dm_mode),
+      .inj_tcm_bip (inj_tcm_bip),
+      .in_valid    (tx_in_valid),
+      .in_data     (tx_in_data),
+      .in_sb       (tx_in_sb),
+      .out_valid   (tx_out_valid),
+      .out_data    (tx_out_data),
+      .out_sb      (tx_out_sb),
+      .tx_bip      (tx_bip),
+      .tti_valid   (tx_tti_valid),
+      .tti_mfas    (tx_tti_mfas),
+      .tti_bytes   (tx_tti_bytes),
+      .bei_back    (tcm_bei_back),
+      .bdi_back    (tcm_bdi_back),
+      .dm_loop     (tcm_dm_loop),
+      .dm_send     (tcm_dm_send),
+      .dm_mode     (tcm_dm_mode),
+      .dm_word     (tcm_tx_dm_word),
+      .gcc_tx_en   (gcc_tx_en),
+      .gcc_tx_word (gcc_tx_word),
+      .gcc_tx_avail(gcc_tx_avail),
+      .gcc_tx_pop  (gcc_tx_pop)
   );
 
   // receive stage
@@ -206,7 +228,11 @@ module kd_tcm (
       .rec_bip_ok         (tcm_rec_bip_ok),
       .rec_mfas           (tcm_rec_mfas),
       .rec_sm_tti         (tcm_rec_sm_tti),
-      .rec_pm_tti         (tcm_rec_pm_tti)
+      .rec_pm_tti         (tcm_rec_pm_tti),
+      .gcc_rx_en          (gcc_rx_en),
+      .gcc_rx_valid       (gcc_rx_valid),
+      .gcc_rx_word        (gcc_rx_word),
+      .gcc_rx_gap         (gcc_rx_gap)
   );
 
   // trail trace bytes of each qualified frame

@@ -2,7 +2,9 @@
 // replaced by zeros. We hold the bytes of words 0, 102 and 204, and the next word 0 qualifies the
 // frame when all four words came in order, in frame and multiframe, lane-aligned and without a
 // break, both words 0 with the FAS. The decision goes to the DMti logic a cycle after that word 0,
-// and as a frame record with the frame's modes to the levels a cycle later.
+// and as a frame record with the frame's modes to the levels a cycle later. With the same decision
+// the key-exchange channel gets bytes 0-3 of word 306, or a gap when the frame is not qualified or
+// one of those bytes sits in an uncorrectable codeword.
 module kd_tcm_rx (
     clk,
     rst_n,
@@ -34,7 +36,11 @@ module kd_tcm_rx (
     rec_bip_ok,
     rec_mfas,
     rec_sm_tti,
-    rec_pm_tti
+    rec_pm_tti,
+    gcc_rx_en,
+    gcc_rx_valid,
+    gcc_rx_word,
+    gcc_rx_gap
 );
 
   `include "kd_frame.vh"
@@ -74,6 +80,10 @@ module kd_tcm_rx (
   output reg [7:0] rec_mfas;
   output reg [7:0] rec_sm_tti;
   output reg [7:0] rec_pm_tti;
+  input wire gcc_rx_en;
+  output reg gcc_rx_valid;
+  output reg [KD_GCC_W-1:0] gcc_rx_word;
+  output reg gcc_rx_gap;
 
   localparam [1:0] CHAIN_NONE = 2'd0;
   localparam [1:0] CHAIN_WORD0 = 2'd1;
@@ -148,6 +158,47 @@ module kd_tcm_rx (
 
   assign rec_early_valid     = decide;
   assign rec_early_qualified = qualified;
+
+  // key-exchange channel bytes, held like the level fields and handed over at the decision
+  wire gcc_word = in_valid && (widx == KD_GCC_WORD[KD_WIDX_W-1:0]);
+  wire gcc_bad = |in_sb[KD_SB_BAD_LSB+KD_SB_BAD_W-1-:KD_GCC_BYTES];
+  reg gcc_seen_q;
+  reg gcc_ok_q;
+  reg [KD_GCC_W-1:0] gcc_bytes_q;
+  reg gcc_frame_ok_q;
+  reg [KD_GCC_W-1:0] gcc_frame_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gcc_seen_q     <= 1'b0;
+      gcc_ok_q       <= 1'b0;
+      gcc_bytes_q    <= {KD_GCC_W{1'b0}};
+      gcc_frame_ok_q <= 1'b0;
+      gcc_frame_q    <= {KD_GCC_W{1'b0}};
+    end else if (word0) begin
+      gcc_seen_q     <= 1'b0;
+      gcc_frame_ok_q <= gcc_seen_q && gcc_ok_q;
+      gcc_frame_q    <= gcc_bytes_q;
+    end else if (gcc_word) begin
+      gcc_seen_q  <= 1'b1;
+      gcc_ok_q    <= word_good && !gcc_bad;
+      gcc_bytes_q <= in_data[KD_WORD_W-1-:KD_GCC_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gcc_rx_valid <= 1'b0;
+      gcc_rx_word  <= {KD_GCC_W{1'b0}};
+      gcc_rx_gap   <= 1'b0;
+    end else begin
+      gcc_rx_valid <= decide && gcc_rx_en;
+      if (decide) begin
+        gcc_rx_word <= gcc_frame_q;
+        gcc_rx_gap  <= !(qualified && gcc_frame_ok_q);
+      end
+    end
+  end
 
   // byte extraction for the frame under way, handed to the record at the next word 0
   reg [7:0] sm_tti_q;

@@ -22,7 +22,13 @@ module kd_tcm_sva (
     st_dm_done,
     st_dm_failed,
     ev_dm_done,
-    ev_dm_failed
+    ev_dm_failed,
+    gcc_tx_en,
+    gcc_tx_word,
+    gcc_tx_avail,
+    gcc_tx_pop,
+    gcc_rx_en,
+    gcc_rx_valid
 );
 
 
@@ -52,6 +58,12 @@ module kd_tcm_sva (
   input logic [KD_TCM_LEVELS-1:0] st_dm_failed;
   input logic [KD_TCM_LEVELS-1:0] ev_dm_done;
   input logic [KD_TCM_LEVELS-1:0] ev_dm_failed;
+  input logic gcc_tx_en;
+  input logic [KD_GCC_W-1:0] gcc_tx_word;
+  input logic gcc_tx_avail;
+  input logic gcc_tx_pop;
+  input logic gcc_rx_en;
+  input logic gcc_rx_valid;
 
   // disable iff reads the reset through this wire, so lint sees no synchronous use of it
   wire in_reset = !rst_n;
@@ -112,6 +124,7 @@ module kd_tcm_sva (
     tx_free = '0;
     rx_sunk = '0;
     if (tx_widx == 9'd0) tx_free[KD_WORD_W-1-8*KD_SM_TTI_BYTE-:8] = 8'hFF;
+    if (tx_widx == KD_WIDX_W'(KD_GCC_WORD) && gcc_tx_en) tx_free[KD_WORD_W-1-:KD_GCC_W] = '1;
     for (int level_idx = 0; level_idx < KD_TCM_LEVELS; level_idx++) begin
       if (tx_widx == KD_WIDX_W'(kd_tcm_word(level_idx)) && tx_source_q[level_idx]) begin
         tx_free[KD_WORD_W-1-8*kd_tcm_first_byte(level_idx)-:FIELD_W] = '1;
@@ -138,6 +151,23 @@ module kd_tcm_sva (
   )) & ~$past(
       tx_free, KD_TCM_TX_DELAY
   )) == '0);
+
+  // the channel bytes carry the buffer head, or flags when the buffer is empty
+  wire [KD_GCC_W-1:0] gcc_expected = gcc_tx_avail ? gcc_tx_word : KD_GCC_FLAGS;
+
+  a_gcc_pop_word :
+  assert property (@(posedge clk) disable iff (in_reset)
+    gcc_tx_pop == (tx_in_valid && tx_widx == KD_WIDX_W'(KD_GCC_WORD) && gcc_tx_en));
+
+  a_gcc_inserted :
+  assert property (@(posedge clk) disable iff (in_reset) ##KD_TCM_TX_DELAY tx_out_valid && $past(
+      gcc_tx_pop, KD_TCM_TX_DELAY
+  ) |-> tx_out_data[KD_WORD_W-1-:KD_GCC_W] == $past(
+      gcc_expected, KD_TCM_TX_DELAY
+  ));
+
+  a_gcc_item_enabled :
+  assert property (@(posedge clk) disable iff (in_reset) gcc_rx_valid |-> $past(gcc_rx_en));
 
   // monitors and transparent levels never change a byte on receive, sinks give zeros
   a_rx_monitor_kept :
@@ -187,5 +217,11 @@ bind kd_tcm kd_tcm_sva u_kd_tcm_sva (
     .st_dm_done   (st_dm_done),
     .st_dm_failed (st_dm_failed),
     .ev_dm_done   (ev_dm_done),
-    .ev_dm_failed (ev_dm_failed)
+    .ev_dm_failed (ev_dm_failed),
+    .gcc_tx_en    (gcc_tx_en),
+    .gcc_tx_word  (gcc_tx_word),
+    .gcc_tx_avail (gcc_tx_avail),
+    .gcc_tx_pop   (gcc_tx_pop),
+    .gcc_rx_en    (gcc_rx_en),
+    .gcc_rx_valid (gcc_rx_valid)
 );

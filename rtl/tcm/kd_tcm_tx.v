@@ -1,7 +1,8 @@
 // Transmit stage of the TCM levels. The first cycle decodes the word and prepares the field of
 // every level, the second writes the fields of the sourced levels, the DMti bits that are not
 // passed, and the SM TTI byte. The trail trace bytes of a frame are taken at its word 0 when
-// their MFAS matches the frame's, otherwise the frame carries zeros.
+// their MFAS matches the frame's, otherwise the frame carries zeros. While the key-exchange channel
+// sends, bytes 0-3 of word 306 take the next channel word, or four flags when none is buffered.
 module kd_tcm_tx (
     clk,
     rst_n,
@@ -23,7 +24,11 @@ module kd_tcm_tx (
     dm_loop,
     dm_send,
     dm_mode,
-    dm_word
+    dm_word,
+    gcc_tx_en,
+    gcc_tx_word,
+    gcc_tx_avail,
+    gcc_tx_pop
 );
 
   `include "kd_frame.vh"
@@ -51,6 +56,10 @@ module kd_tcm_tx (
   input wire [KD_TCM_LEVELS-1:0] dm_send;
   output reg [KD_TCM_LEVELS*KD_TCM_MODE_W-1:0] dm_mode;
   output reg dm_word;
+  input wire gcc_tx_en;
+  input wire [KD_GCC_W-1:0] gcc_tx_word;
+  input wire gcc_tx_avail;
+  output wire gcc_tx_pop;
 
   localparam TTI_W = KD_TTI_TX_LAYERS * 8;
   localparam FIELD_W = 8 * KD_TCM_FIELD_BYTES;
@@ -60,6 +69,10 @@ module kd_tcm_tx (
   wire word0 = in_valid && (widx == 9'd0);
   wire word_a = in_valid && (widx == KD_TCM_WORD_A[KD_WIDX_W-1:0]);
   wire word_b = in_valid && (widx == KD_TCM_WORD_B[KD_WIDX_W-1:0]);
+
+  // key-exchange channel word
+  assign gcc_tx_pop = in_valid && (widx == KD_GCC_WORD[KD_WIDX_W-1:0]) && gcc_tx_en;
+  wire [KD_GCC_W-1:0] gcc_next = gcc_tx_avail ? gcc_tx_word : KD_GCC_FLAGS;
 
   // trail trace bytes, held until the word 0 of their frame
   reg tti_next_ok_q;
@@ -206,6 +219,8 @@ module kd_tcm_tx (
   reg [KD_TCM_LEVELS-1:0] source_s1;
   reg [KD_TCM_LEVELS-1:0] dm_insert_s1;
   reg [KD_TCM_LEVELS-1:0] dm_bit_s1;
+  reg gcc_s1;
+  reg [KD_GCC_W-1:0] gcc_word_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,6 +244,8 @@ module kd_tcm_tx (
       source_s1    <= source_q;
       dm_insert_s1 <= dm_insert;
       dm_bit_s1    <= dm_bit;
+      gcc_s1       <= gcc_tx_pop;
+      gcc_word_s1  <= gcc_next;
     end
   end
 
@@ -239,6 +256,9 @@ module kd_tcm_tx (
     data_next = data_s1;
     if (word0_s1) begin
       data_next[KD_WORD_W-1-8*KD_SM_TTI_BYTE-:8] = sm_tti_s1;
+    end
+    if (gcc_s1) begin
+      data_next[KD_WORD_W-1-:KD_GCC_W] = gcc_word_s1;
     end
     for (level_idx = 0; level_idx < KD_TCM_LEVELS; level_idx = level_idx + 1) begin
       if (source_s1[level_idx] && ((kd_tcm_word(
