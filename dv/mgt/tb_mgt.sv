@@ -225,6 +225,46 @@ module tb_mgt;
     end
   endgenerate
 
+  // key-exchange channel: a stand-in for kd_kex in pclk and for the overhead stages in clk
+  localparam [11:0] R_KEX = 12'h400;
+  localparam [31:0] CMD_KEY_CHAN = 32'h800;
+  localparam [31:0] GCC_FLAGS = 32'h7E7E_7E7E;
+  wire                kex_reg_req;
+  wire                kex_reg_write;
+  wire [         7:0] kex_reg_addr;
+  wire [        31:0] kex_reg_wdata;
+  wire [         3:0] kex_reg_strb;
+  logic [       31:0] kex_reg_rdata;
+  logic               kex_reg_err;
+  wire                kex_key_ld_tx;
+  wire                kex_key_ld_rx;
+  wire [       255:0] kex_key_ld_key;
+  wire [        63:0] kex_key_ld_seq;
+  reg                 kex_key_ld_refuse = 1'b0;
+  wire                kex_zeroize;
+  wire                kex_snap;
+  wire                kex_snap_clear;
+  wire [         4:0] kex_inj;
+  reg                 kex_irq = 1'b0;
+  reg                 kex_tx_en = 1'b0;
+  reg                 kex_rx_en = 1'b0;
+  reg  [        31:0] kex_line_tx_word = '0;
+  reg                 kex_line_tx_valid = 1'b0;
+  wire                kex_line_tx_take;
+  wire                kex_line_ready;
+  wire                kex_line_tx_underrun;
+  wire                kex_line_rx_valid;
+  wire [        31:0] kex_line_rx_word;
+  wire                kex_line_rx_gap;
+  wire                gcc_tx_en;
+  wire [        31:0] gcc_tx_word;
+  wire                gcc_tx_avail;
+  reg                 gcc_tx_pop = 1'b0;
+  wire                gcc_rx_en;
+  reg                 gcc_rx_valid = 1'b0;
+  reg  [        31:0] gcc_rx_word = '0;
+  reg                 gcc_rx_gap = 1'b0;
+
   kd_mgt dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -371,7 +411,46 @@ module tb_mgt;
       .ev_dm_done         (ev_dm_done),
       .ev_dm_failed       (ev_dm_failed),
       .ev_tti_ecc_corr    (inc_eff[TCM_FIRST+12][0]),
-      .ev_tti_ecc_uncorr  (inc_eff[TCM_FIRST+13][0])
+      .ev_tti_ecc_uncorr  (inc_eff[TCM_FIRST+13][0]),
+      .kex_reg_req         (kex_reg_req),
+      .kex_reg_write       (kex_reg_write),
+      .kex_reg_addr        (kex_reg_addr),
+      .kex_reg_wdata       (kex_reg_wdata),
+      .kex_reg_strb        (kex_reg_strb),
+      .kex_reg_rdata       (kex_reg_rdata),
+      .kex_reg_err         (kex_reg_err),
+      .kex_key_ld_tx       (kex_key_ld_tx),
+      .kex_key_ld_rx       (kex_key_ld_rx),
+      .kex_key_ld_key      (kex_key_ld_key),
+      .kex_key_ld_seq      (kex_key_ld_seq),
+      .kex_key_ld_refuse   (kex_key_ld_refuse),
+      .kex_zeroize         (kex_zeroize),
+      .kex_snap            (kex_snap),
+      .kex_snap_clear      (kex_snap_clear),
+      .kex_inj_tag         (kex_inj[0]),
+      .kex_inj_tx_single   (kex_inj[1]),
+      .kex_inj_tx_double   (kex_inj[2]),
+      .kex_inj_rx_single   (kex_inj[3]),
+      .kex_inj_rx_double   (kex_inj[4]),
+      .kex_irq             (kex_irq),
+      .kex_tx_en           (kex_tx_en),
+      .kex_rx_en           (kex_rx_en),
+      .kex_line_tx_word    (kex_line_tx_word),
+      .kex_line_tx_valid   (kex_line_tx_valid),
+      .kex_line_tx_take    (kex_line_tx_take),
+      .kex_line_ready      (kex_line_ready),
+      .kex_line_tx_underrun(kex_line_tx_underrun),
+      .kex_line_rx_valid   (kex_line_rx_valid),
+      .kex_line_rx_word    (kex_line_rx_word),
+      .kex_line_rx_gap     (kex_line_rx_gap),
+      .gcc_tx_en           (gcc_tx_en),
+      .gcc_tx_word         (gcc_tx_word),
+      .gcc_tx_avail        (gcc_tx_avail),
+      .gcc_tx_pop          (gcc_tx_pop),
+      .gcc_rx_en           (gcc_rx_en),
+      .gcc_rx_valid        (gcc_rx_valid),
+      .gcc_rx_word         (gcc_rx_word),
+      .gcc_rx_gap          (gcc_rx_gap)
   );
 
   int errors = 0;
@@ -637,6 +716,189 @@ module tb_mgt;
       if (inj != 0) inj_last = inj;
     end
 
+  // Key-exchange channel stand-in. The window answers from one register at offset 0 and refuses
+  // offset 0xF0. Every access, key load and pulse is logged for the tests to read.
+  typedef struct {
+    bit write;
+    logic [7:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+  } kex_access_t;
+  kex_access_t kex_accesses[$];
+  logic [31:0] kex_scratch = '0;
+  int kex_loads_tx = 0, kex_loads_rx = 0, kex_zeroizes = 0, kex_snaps = 0, kex_snap_clears = 0;
+  int kex_inj_pulses[5];
+  logic [255:0] kex_last_key;
+  logic [63:0] kex_last_seq;
+  bit kex_key_seen_idle = 0;
+
+  always @* begin
+    kex_reg_err   = kex_reg_req && (kex_reg_addr == 8'hF0);
+    kex_reg_rdata = (kex_reg_req && !kex_reg_write) ? kex_scratch ^ {24'hC0FFEE, kex_reg_addr} :
+        32'h0;
+  end
+
+  always @(posedge pclk)
+    if (presetn) begin
+      if (kex_reg_req) begin
+        kex_accesses.push_back('{kex_reg_write, kex_reg_addr, kex_reg_wdata, kex_reg_strb});
+        if (kex_reg_write && kex_reg_addr == 8'h00 && !kex_reg_err) kex_scratch <= kex_reg_wdata;
+      end
+      check(!(kex_key_ld_tx && kex_key_ld_rx), "both channel key loads at once");
+      if (kex_key_ld_tx || kex_key_ld_rx) begin
+        kex_loads_tx += kex_key_ld_tx;
+        kex_loads_rx += kex_key_ld_rx;
+        kex_last_key = kex_key_ld_key;
+        kex_last_seq = kex_key_ld_seq;
+      end else if (kex_key_ld_key != 0 || kex_key_ld_seq != 0) begin
+        kex_key_seen_idle = 1;
+      end
+      kex_zeroizes += kex_zeroize;
+      kex_snaps += kex_snap;
+      kex_snap_clears += kex_snap_clear;
+      for (int b = 0; b < 5; b++) kex_inj_pulses[b] += kex_inj[b];
+    end
+
+  // Transmit source: words A5nn_nnnn in order, offered whenever the channel sends. The offered word
+  // changes at the falling edge, so the crossing takes it at the rising edge without a race.
+  typedef struct {
+    logic [31:0] word;
+    int epoch;
+    realtime at;
+  } kex_word_t;
+  kex_word_t kex_taken[$];
+  int unsigned kex_next_seq = 1;
+  bit kex_source_on = 0;
+  int kex_epoch = 0;
+  realtime kex_take_prev = 0;
+  real kex_take_gap_min = 1e9;
+  real kex_tx_lat_min = 1e9, kex_tx_lat_max = 0;
+  real kex_rx_lat_min = 1e9, kex_rx_lat_max = 0;
+  realtime kex_push_from[$];
+
+  // each reset may lose the words in flight, never more, and tx_en low drops the transmit ones
+  int kex_tx_epoch = 0;
+  always @(negedge rst_n_ext or negedge presetn_ext) kex_epoch++;
+  always @(negedge rst_n_ext or negedge presetn_ext or negedge kex_tx_en) kex_tx_epoch++;
+
+  always @(posedge pclk)
+    if (presetn && kex_line_tx_take) begin
+      check(kex_line_tx_valid && kex_line_ready, "word taken with none offered or the line down");
+      kex_taken.push_back('{kex_line_tx_word, kex_tx_epoch, $realtime});
+      kex_push_from.push_back($realtime);
+      if (kex_take_prev != 0 && $realtime - kex_take_prev < kex_take_gap_min)
+        kex_take_gap_min = $realtime - kex_take_prev;
+      kex_take_prev = $realtime;
+      kex_next_seq++;
+    end
+
+  always @(negedge pclk) begin
+    kex_line_tx_word  = 32'hA500_0000 | kex_next_seq;
+    kex_line_tx_valid = kex_source_on && kex_tx_en;
+  end
+
+  // the word enters the clk-side buffer
+  always @(posedge clk)
+    if (rst_n && dut.u_kex.tx_push && kex_push_from.size() != 0) begin
+      automatic real lat = $realtime - kex_push_from.pop_front();
+      if (lat < kex_tx_lat_min) kex_tx_lat_min = lat;
+      if (lat > kex_tx_lat_max) kex_tx_lat_max = lat;
+    end
+
+  // Frames at the clk side: word 306 every gcc_period cycles takes a word or sends flags, and the
+  // receive stage hands over one item. The underrun model follows the rule of the buffer.
+  int gcc_period = 60;
+  int gcc_count = 0;
+  bit gcc_frames_on = 0;
+  bit gcc_rx_check = 1;
+  int gcc_words = 0, gcc_flags = 0, gcc_lost = 0, gcc_underruns_expected = 0, kex_underruns = 0;
+  bit gcc_delivered = 0;
+  typedef struct {
+    logic [32:0] word;
+    int epoch;
+    realtime at;
+  } kex_item_t;
+  kex_item_t gcc_rx_sent[$];
+  logic [31:0] gcc_burst[$];
+  int kex_rx_items = 0, kex_rx_gaps = 0, kex_rx_lost = 0;
+
+  always @(negedge clk) begin
+    gcc_tx_pop   = 1'b0;
+    gcc_rx_valid = 1'b0;
+    if (gcc_frames_on && rst_n) begin
+      gcc_count++;
+      if (gcc_count >= gcc_period) begin
+        gcc_count    = 0;
+        gcc_tx_pop   = gcc_tx_en;
+        gcc_rx_valid = gcc_rx_en;
+        gcc_rx_word  = $urandom;
+        gcc_rx_gap   = ($urandom_range(3) == 0);
+      end
+    end
+    if (gcc_burst.size() != 0) begin
+      gcc_rx_valid = 1'b1;
+      gcc_rx_word  = gcc_burst.pop_front();
+      gcc_rx_gap   = 1'b0;
+    end
+  end
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (!gcc_tx_en || !dut.mgt_mg_up) gcc_delivered = 0;
+      if (gcc_tx_pop && gcc_tx_avail) begin
+        automatic bit found = 0;
+        gcc_words++;
+        gcc_delivered = 1;
+        check(gcc_tx_word != GCC_FLAGS, "flags taken from the buffer");
+        while (kex_taken.size() != 0 && !found) begin
+          automatic kex_word_t e = kex_taken.pop_front();
+          if (e.word == gcc_tx_word) found = 1;
+          else begin
+            gcc_lost++;
+            check(e.epoch != kex_tx_epoch, $sformatf(
+                  "channel word %h lost with no reset, %h came instead", e.word, gcc_tx_word));
+          end
+        end
+        check(found, $sformatf("channel word %h on the line was never taken, or came twice",
+                               gcc_tx_word));
+      end else if (gcc_tx_pop) begin
+        gcc_flags++;
+        if (gcc_delivered && dut.mgt_mg_up) gcc_underruns_expected++;
+      end
+      // an item made while the management side is in reset is dropped there
+      if (gcc_rx_valid)
+        gcc_rx_sent.push_back('{{gcc_rx_gap, gcc_rx_word}, dut.mgt_mg_up ? kex_epoch : -1, $realtime});
+    end else begin
+      gcc_delivered = 0;
+    end
+
+  always @(posedge pclk)
+    if (presetn) begin
+      kex_underruns += kex_line_tx_underrun;
+      if (kex_line_rx_valid) begin
+        check(kex_line_ready, "receive item delivered with the line down");
+        kex_rx_items++;
+        kex_rx_gaps += kex_line_rx_gap;
+        if (gcc_rx_check) begin
+          automatic bit found = 0;
+          while (gcc_rx_sent.size() != 0 && !found) begin
+            automatic kex_item_t e = gcc_rx_sent.pop_front();
+            if (e.word == {kex_line_rx_gap, kex_line_rx_word} || (e.word[32] && kex_line_rx_gap)) begin
+              automatic real lat = $realtime - e.at;
+              found = 1;
+              if (lat < kex_rx_lat_min) kex_rx_lat_min = lat;
+              if (lat > kex_rx_lat_max) kex_rx_lat_max = lat;
+            end else begin
+              kex_rx_lost++;
+              check(e.epoch != kex_epoch, $sformatf("receive item %h lost with no reset", e.word));
+            end
+          end
+          check(found, $sformatf("receive item %h never sent, or delivered twice", {
+                                 kex_line_rx_gap, kex_line_rx_word}));
+        end
+      end
+    end
+
   // deliveries of each alarm event into pclk
   int deliveries[18];
   generate
@@ -815,7 +1077,7 @@ module tb_mgt;
 
     task check_all_regs(input string when);
       rd_check(R_ID, 32'h4B444F54);
-      rd_check(R_VERSION, 32'h00010001);
+      rd_check(R_VERSION, 32'h00010002);
       rd_check(R_CTRL, m_ctrl);
       rd_check(R_LOF_THR, m_lof);
       rd_check(R_LOM_THR, m_lom);
@@ -1336,7 +1598,7 @@ module tb_mgt;
       wr(R_CMD, 32'h0, 1);
       wr(R_CMD, CMD_SNAPSHOT | CMD_ZEROIZE, 1);
       wr(R_INJECT, 32'h0, 1);
-      wr(R_INJECT, 32'hFFF8_0000, 1);
+      wr(R_INJECT, 32'hFF00_0000, 1);
       wr(R_TTI_RDATA, 1, 1);
       wr(R_TTI_STATUS, 1, 1);
       wr(R_TCM_STATUS1 + 8, 1, 1);
@@ -1953,6 +2215,262 @@ module tb_mgt;
             "reset sweep carried %0d loads and dropped %0d", carried, dropped));
       alarm_quiet = 0;
     endtask
+    // Window, commands and pulses of the key-exchange channel. Channel key loads go to kd_kex at
+    // once, never through the datapath and never refused for CMD_BUSY or DP_READY.
+    task test_kex_regs();
+      logic [31:0] d;
+      bit err;
+      int n, m, u;
+      logic [255:0] key;
+
+      // window accesses pass in their access cycle, with offset, data and strobes
+      n = kex_accesses.size();
+      wr(R_KEX, 32'h1234_5678);
+      rd_check(R_KEX, 32'h1234_5678 ^ 32'hC0FF_EE00);
+      rd_check(R_KEX + 12'h0BC, 32'h1234_5678 ^ 32'hC0FF_EEBC);
+      wr(R_KEX + 12'h0F0, 32'h1, 1);
+      rd_check(R_KEX + 12'h0F0, 0, 1);
+      apb(1'b1, R_KEX + 12'h014, 32'hCAFE_F00D, 4'h3, d, err);
+      check(!err, "partial write to the window refused by kd_mgt");
+      rd_check(R_KEX + 12'h002, 0, 1);
+      wr(R_KEX + 12'h0FD, 32'h1, 1);
+      check(kex_accesses.size() == n + 6, $sformatf("%0d window accesses passed, expected 6",
+                                                     kex_accesses.size() - n));
+      if (kex_accesses.size() == n + 6) begin
+        check(kex_accesses[n].write && kex_accesses[n].addr == 8'h00 &&
+                  kex_accesses[n].wdata == 32'h1234_5678 && kex_accesses[n].strb == 4'hF,
+              "window write fields");
+        check(!kex_accesses[n+2].write && kex_accesses[n+2].addr == 8'hBC, "window read offset");
+        check(kex_accesses[n+5].addr == 8'h14 && kex_accesses[n+5].strb == 4'h3 &&
+                  kex_accesses[n+5].wdata == 32'hCAFE_F00D, "window strobes");
+      end
+      rd_check(R_VERSION, 32'h0001_0002);
+
+      // transmit and receive channel loads, with the staged key and LOAD_CTR
+      for (int k = 0; k < 8; k++) wr_cfg(R_KEY0 + 4 * k, $urandom());
+      wr_cfg(R_LOAD_CTR_LO, 32'h0000_0042);
+      wr_cfg(R_LOAD_CTR_HI, 32'h0000_0007);
+      key = m_key;
+      n = loads.size();
+      m = kex_loads_tx;
+      wr(R_CMD, CMD_KEY_LOAD | CMD_KEY_CHAN | CMD_SLOT1);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      rd_check(R_LOAD_CTR_LO, 0);
+      check(kex_loads_tx == m + 1 && kex_last_key == key && kex_last_seq == 64'h7_0000_0042,
+            "channel transmit load");
+      wr_cfg(R_KEY0, 32'h0BAD_CAFE);
+      key = m_key;
+      m = kex_loads_rx;
+      wr(R_CMD, CMD_KEY_LOAD | CMD_KEY_CHAN | CMD_DIR_RX);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      check(kex_loads_rx == m + 1 && kex_last_key == key && kex_last_seq == 0,
+            "channel receive load");
+      repeat (20) @(posedge clk);
+      check(loads.size() == n, "a channel load reached the datapath");
+
+      // kd_kex refuses a transmit load, never a receive one; the staging stays for the refusal
+      wr_cfg(R_KEY0 + 4, 32'h5555_AAAA);
+      kex_key_ld_refuse = 1'b1;
+      m = kex_loads_tx;
+      wr(R_CMD, CMD_KEY_LOAD | CMD_KEY_CHAN, 1);
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      check(kex_loads_tx == m, "refused channel load pulsed");
+      key = m_key;
+      m = kex_loads_rx;
+      wr(R_CMD, CMD_KEY_LOAD | CMD_KEY_CHAN | CMD_DIR_RX);
+      m_key = 0;
+      m_key_staged = 0;
+      m_load_ctr = 0;
+      check(kex_loads_rx == m + 1 && kex_last_key == key, "receive channel load refused");
+      kex_key_ld_refuse = 1'b0;
+      wr(R_CMD, CMD_KEY_LOAD | CMD_KEY_CHAN | CMD_SNAPSHOT, 1);
+
+      // accepted while a datapath command is in flight
+      m = kex_loads_tx;
+      wr(R_CMD, CMD_SNAPSHOT);
+      wr(R_CMD, CMD_KEY_LOAD | CMD_KEY_CHAN);
+      wr(R_CMD, CMD_KEY_LOAD, 1);
+      check(kex_loads_tx == m + 1, "channel load refused while CMD_BUSY");
+      wait_idle("channel load beside a command");
+      check(!kex_key_seen_idle, "staged key on the channel load bus outside a load");
+
+      // zeroize and snapshots pulse kd_kex when accepted
+      n = kex_zeroizes;
+      m = kex_snaps;
+      u = kex_snap_clears;
+      wr(R_CMD, CMD_ZEROIZE);
+      wait_idle("zeroize to the channel");
+      wr(R_CMD, CMD_SNAPSHOT);
+      wr(R_CMD, CMD_SNAPSHOT_CLEAR, 1);
+      wait_idle("snapshot to the channel");
+      wr(R_CMD, CMD_SNAPSHOT_CLEAR);
+      wait_idle("snapshot clear to the channel");
+      check(kex_zeroizes == n + 1 && kex_snaps == m + 1 && kex_snap_clears == u + 1,
+            "zeroize or snapshot pulses to the channel");
+
+      // INJECT bits 23:19 pulse kd_kex, and alone they leave the datapath alone
+      for (int b = 0; b < INJ_BITS; b++) inj_pulses[b] = 0;
+      wr(R_INJECT, 32'h0028_0000);
+      rd_check(R_STATUS, status_expected(0, 0, 1));
+      wr(R_INJECT, 32'h00D0_0001);
+      rd_check(R_STATUS, status_expected(1, 0, 1));
+      wr(R_INJECT, 32'h0008_0000, 1);
+      wait_idle("inject to both");
+      wr(R_INJECT, 32'hFF00_0000, 1);
+      repeat (10) @(posedge clk);
+      for (int b = 0; b < 5; b++)
+        check(kex_inj_pulses[b] == 1, $sformatf("channel injection %0d pulsed %0d times", b,
+                                                 kex_inj_pulses[b]));
+      check(inj_pulses[0] == 1 && inj_last == 19'h1, "datapath injection beside the channel one");
+      for (int b = 1; b < INJ_BITS; b++) check(inj_pulses[b] == 0, "datapath injection from a channel bit");
+
+      // the channel interrupt joins the block's
+      check(!irq, "irq set before the channel asks");
+      kex_irq = 1'b1;
+      #0.1;
+      check(irq, "channel interrupt not on irq");
+      kex_irq = 1'b0;
+    endtask
+
+    // Channel words across the boundary in both directions, steady, starved, and through each
+    // reset, with the latency and handshake time measured.
+    task kex_start(input bit tx, input bit rx);
+      kex_tx_en     = tx;
+      kex_rx_en     = rx;
+      kex_source_on = 1;
+      gcc_frames_on = 1;
+    endtask
+
+    task kex_settle();
+      repeat (400) @(posedge clk);
+    endtask
+
+    task test_kex_words();
+      int n, u;
+      gcc_period = 60;
+      check(!kex_line_ready || presetn, "line ready in reset");
+      check(kex_line_ready, "line not ready at the start");
+
+      // the buffer fills after the enable without an underrun, then every frame takes a word
+      kex_start(1, 1);
+      kex_settle();
+      check(gcc_underruns_expected == 0 && kex_underruns == 0, "underrun before the first word");
+      check(gcc_words > 4 && gcc_flags <= 2, $sformatf("words %0d flags %0d after the start",
+                                                      gcc_words, gcc_flags));
+      n = gcc_words;
+      repeat (3000) @(posedge clk);
+      check(gcc_words >= n + 45 && gcc_lost == 0, $sformatf("steady words %0d, lost %0d",
+                                                          gcc_words - n, gcc_lost));
+
+      // the source stops: the buffer drains, then every frame sends flags with one underrun each
+      kex_source_on = 0;
+      n = gcc_flags;
+      repeat (600) @(posedge clk);
+      kex_source_on = 1;
+      kex_settle();
+      check(gcc_flags > n + 4 && kex_underruns == gcc_underruns_expected && kex_underruns > 4,
+            $sformatf("flags %0d, underruns %0d expected %0d", gcc_flags - n, kex_underruns,
+                      gcc_underruns_expected));
+
+      // tx_en low flushes the buffer and sends nothing, and the first frames after it rises
+      // raise no underrun
+      u = kex_underruns;
+      kex_tx_en = 1'b0;
+      repeat (10) @(posedge clk);
+      check(!gcc_tx_en && !gcc_tx_avail, "buffer kept with the channel off");
+      n = gcc_words;
+      repeat (300) @(posedge clk);
+      check(gcc_words == n, "words sent with the channel off");
+      // word 306 right after the enable, before any word can have crossed: flags, no underrun
+      n = gcc_flags;
+      kex_tx_en = 1'b1;
+      @(posedge gcc_tx_en);
+      @(negedge clk);
+      gcc_count = gcc_period - 1;
+      repeat (2) @(posedge clk);
+      check(gcc_flags == n + 1, "no flags at word 306 right after the enable");
+      kex_settle();
+      check(kex_underruns == u && gcc_underruns_expected == u, "underrun after the enable rose");
+
+      // a datapath reset in mid-stream: the line drops, the words in flight may be lost
+      @(negedge clk);
+      rst_n_ext = 1'b0;
+      repeat (2) @(posedge pclk);
+      check(!kex_line_ready, "line ready with the datapath in reset");
+      repeat (4) @(posedge pclk);
+      rst_n_ext = 1'b1;
+      repeat (8) @(posedge pclk);
+      check(kex_line_ready, "line not back after the datapath reset");
+      wait_idle("datapath reset under channel traffic");
+      model_dp_reset();
+      model_handoff();
+      u = kex_underruns;
+      n = gcc_words;
+      kex_settle();
+      repeat (2000) @(posedge clk);
+      check(gcc_words >= n + 30 && kex_underruns == u, $sformatf(
+            "after the datapath reset: words %0d, underruns %0d", gcc_words - n, kex_underruns - u));
+
+      // A management reset: the clk side keeps the enables it saw and sends flags, and kd_kex
+      // comes back with the channel off. Nothing is delivered to a side in reset.
+      n = gcc_flags;
+      #2.3;
+      presetn_ext = 1'b0;
+      kex_tx_en = 1'b0;
+      kex_rx_en = 1'b0;
+      kex_source_on = 0;
+      repeat (3) @(posedge pclk);
+      check(gcc_tx_en && gcc_rx_en && !gcc_tx_avail, "enables or buffer lost in management reset");
+      repeat (60) @(posedge clk);
+      check(gcc_tx_en && gcc_flags > n, "no flags sent in management reset");
+      release_mg_reset();
+      model_mg_reset();
+      repeat (8) @(posedge pclk);
+      check(kex_line_ready, "line not back after the management reset");
+      check(!gcc_tx_en && !gcc_rx_en, "enables not taken from kd_kex after its reset");
+      wait_idle("management reset under channel traffic");
+      u = kex_underruns;
+      n = gcc_words;
+      kex_start(1, 1);
+      kex_settle();
+      repeat (1000) @(posedge clk);
+      check(gcc_words >= n + 15 && kex_underruns == u, $sformatf(
+            "after the management reset: words %0d, underruns %0d", gcc_words - n,
+            kex_underruns - u));
+
+      // three receive items a cycle apart: the first crosses, the other two merge into a gap
+      gcc_frames_on = 0;
+      repeat (100) @(posedge clk);
+      gcc_rx_check = 0;
+      n = kex_rx_items;
+      u = kex_rx_gaps;
+      gcc_burst.push_back(32'h1111_1111);
+      gcc_burst.push_back(32'h2222_2222);
+      gcc_burst.push_back(32'h3333_3333);
+      repeat (100) @(posedge clk);
+      check(kex_rx_items == n + 2 && kex_rx_gaps == u + 1, $sformatf(
+            "burst of three items gave %0d items and %0d gaps", kex_rx_items - n, kex_rx_gaps - u));
+      gcc_rx_sent.delete();
+      gcc_rx_check = 1;
+
+      // done: everything off, and what was taken is on the line or lost to a reset
+      kex_tx_en = 1'b0;
+      kex_rx_en = 1'b0;
+      kex_source_on = 0;
+      repeat (100) @(posedge clk);
+      check(kex_rx_items > 100, $sformatf("receive items %0d", kex_rx_items));
+      $display("channel words %0d, flags %0d, lost to resets %0d, underruns %0d, items %0d lost %0d",
+               gcc_words, gcc_flags, gcc_lost, kex_underruns, kex_rx_items, kex_rx_lost);
+      $display("channel transmit take to buffer %.1f to %.1f ns, handshake every %.1f ns or more",
+               kex_tx_lat_min, kex_tx_lat_max, kex_take_gap_min);
+      $display("channel receive item to line_rx_valid %.1f to %.1f ns", kex_rx_lat_min,
+               kex_rx_lat_max);
+    endtask
   endclass
 
   mgt_sequences sequences = new();
@@ -2010,6 +2528,8 @@ module tb_mgt;
     for (int pass = 0; pass < 16; pass++) sequences.test_dp_hold(0, 0);
     sequences.test_dp_hold(0, 1);
     sequences.test_dp_hold(1, 0);
+    sequences.test_kex_regs();
+    sequences.test_kex_words();
     $display("datapath hold after rst_n alone: %0d to %0d clk cycles over %0d releases", hold_min,
              hold_max, hold_count);
 

@@ -48,7 +48,7 @@ localparam [11:0] KD_REG_TCM_CNT_BASE = 12'h300;
 
 // fixed and reset values
 localparam [31:0] KD_ID_VALUE = 32'h4B44_4F54;
-localparam [31:0] KD_VERSION_VALUE = 32'h0001_0001;
+localparam [31:0] KD_VERSION_VALUE = 32'h0001_0002;
 localparam [31:0] KD_CTRL_RESET = 32'h0000_0004;
 localparam [31:0] KD_THR_RESET = 32'h0A08_0A08;
 localparam [31:0] KD_MISMATCH_RESET = 32'h0000_0003;

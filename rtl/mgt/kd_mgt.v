@@ -2,6 +2,8 @@
 // the two. Configuration and commands cross under request and acknowledge handshakes, status through
 // two-flop synchronizers and alarm events through the event synchronizer. Each side sees the other's
 // reset through a synchronized indication and never takes a request from a side that is in reset.
+// The key-exchange channel's register window and commands pass to kd_kex in pclk, and its line words
+// cross in kd_mgt_kex.
 module kd_mgt (
     clk,
     rst_n,
@@ -148,12 +150,52 @@ module kd_mgt (
     ev_dm_done,
     ev_dm_failed,
     ev_tti_ecc_corr,
-    ev_tti_ecc_uncorr
+    ev_tti_ecc_uncorr,
+    kex_reg_req,
+    kex_reg_write,
+    kex_reg_addr,
+    kex_reg_wdata,
+    kex_reg_strb,
+    kex_reg_rdata,
+    kex_reg_err,
+    kex_key_ld_tx,
+    kex_key_ld_rx,
+    kex_key_ld_key,
+    kex_key_ld_seq,
+    kex_key_ld_refuse,
+    kex_zeroize,
+    kex_snap,
+    kex_snap_clear,
+    kex_inj_tag,
+    kex_inj_tx_single,
+    kex_inj_tx_double,
+    kex_inj_rx_single,
+    kex_inj_rx_double,
+    kex_irq,
+    kex_tx_en,
+    kex_rx_en,
+    kex_line_tx_word,
+    kex_line_tx_valid,
+    kex_line_tx_take,
+    kex_line_ready,
+    kex_line_tx_underrun,
+    kex_line_rx_valid,
+    kex_line_rx_word,
+    kex_line_rx_gap,
+    gcc_tx_en,
+    gcc_tx_word,
+    gcc_tx_avail,
+    gcc_tx_pop,
+    gcc_rx_en,
+    gcc_rx_valid,
+    gcc_rx_word,
+    gcc_rx_gap
 );
 
   `include "kd_regs.vh"
   `include "kd_frame.vh"
   `include "kd_sec.vh"
+  `include "kd_kex.vh"
 
   input wire clk;
   input wire rst_n;
@@ -307,6 +349,47 @@ module kd_mgt (
   input wire [KD_MGT_LEVELS-1:0] ev_dm_failed;
   input wire ev_tti_ecc_corr;
   input wire ev_tti_ecc_uncorr;
+  // key-exchange channel, pclk
+  output wire kex_reg_req;
+  output wire kex_reg_write;
+  output wire [KD_KEX_ADDR_W-1:0] kex_reg_addr;
+  output wire [31:0] kex_reg_wdata;
+  output wire [3:0] kex_reg_strb;
+  input wire [31:0] kex_reg_rdata;
+  input wire kex_reg_err;
+  output wire kex_key_ld_tx;
+  output wire kex_key_ld_rx;
+  output wire [KD_KEY_W-1:0] kex_key_ld_key;
+  output wire [KD_CTR_W-1:0] kex_key_ld_seq;
+  input wire kex_key_ld_refuse;
+  output wire kex_zeroize;
+  output wire kex_snap;
+  output wire kex_snap_clear;
+  output wire kex_inj_tag;
+  output wire kex_inj_tx_single;
+  output wire kex_inj_tx_double;
+  output wire kex_inj_rx_single;
+  output wire kex_inj_rx_double;
+  input wire kex_irq;
+  input wire kex_tx_en;
+  input wire kex_rx_en;
+  input wire [KD_GCC_W-1:0] kex_line_tx_word;
+  input wire kex_line_tx_valid;
+  output wire kex_line_tx_take;
+  output wire kex_line_ready;
+  output wire kex_line_tx_underrun;
+  output wire kex_line_rx_valid;
+  output wire [KD_GCC_W-1:0] kex_line_rx_word;
+  output wire kex_line_rx_gap;
+  // key-exchange channel words, clk
+  output wire gcc_tx_en;
+  output wire [KD_GCC_W-1:0] gcc_tx_word;
+  output wire gcc_tx_avail;
+  input wire gcc_tx_pop;
+  output wire gcc_rx_en;
+  input wire gcc_rx_valid;
+  input wire [KD_GCC_W-1:0] gcc_rx_word;
+  input wire gcc_rx_gap;
 
   // pprot carries nothing the block uses
   wire unused_pprot = ^pprot;
@@ -526,6 +609,8 @@ module kd_mgt (
   wire [         KD_ARG_W-1:0] mgt_cmd_arg;
   wire [KD_TTI_RDATA_UNCORR:0] mgt_cmd_rdata;
   wire [         KD_CNT_W-1:0] mgt_bank_rdata;
+  wire                         mgt_irq;
+  wire [     KD_INJ_KEX_W-1:0] mgt_kex_inj;
 
   kd_sync2 #(
       .WIDTH(2)
@@ -548,42 +633,93 @@ module kd_mgt (
   );
 
   kd_mgt_regs u_regs (
-      .pclk         (pclk),
-      .presetn      (presetn),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq),
-      .dp_ready     (mgt_dp_ready),
-      .dp_status    (mgt_status_p),
-      .dp_lane_lock (mgt_lane_lock_p),
-      .dp_tx_in_use (mgt_tx_in_use_p),
-      .dp_events    (mgt_events_p),
-      .dp_tcm_status(mgt_tcm_status_p),
-      .dp_tti_status(mgt_tti_status_p),
-      .dp_dm_result (mgt_dm_result_p),
-      .dp_tcm_events(mgt_tcm_events_p),
-      .bank_sel     (mgt_bank_sel),
-      .bank_rdata   (mgt_bank_rdata),
-      .cfg_req      (mgt_cfg_req_p),
-      .cfg_ack      (mgt_cfg_ack_p),
-      .cfg_valid    (mgt_cfg_valid_p),
-      .cfg_xfer     (mgt_cfg_xfer),
-      .cmd_req      (mgt_cmd_req_p),
-      .cmd_ack      (mgt_cmd_ack_p),
-      .cmd_op       (mgt_cmd_op),
-      .cmd_inj      (mgt_cmd_inj),
-      .cmd_slot     (mgt_cmd_slot),
-      .cmd_key      (mgt_cmd_key),
-      .cmd_ctr      (mgt_cmd_ctr),
-      .cmd_arg      (mgt_cmd_arg),
-      .cmd_rdata    (mgt_cmd_rdata)
+      .pclk             (pclk),
+      .presetn          (presetn),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (mgt_irq),
+      .dp_ready         (mgt_dp_ready),
+      .dp_status        (mgt_status_p),
+      .dp_lane_lock     (mgt_lane_lock_p),
+      .dp_tx_in_use     (mgt_tx_in_use_p),
+      .dp_events        (mgt_events_p),
+      .dp_tcm_status    (mgt_tcm_status_p),
+      .dp_tti_status    (mgt_tti_status_p),
+      .dp_dm_result     (mgt_dm_result_p),
+      .dp_tcm_events    (mgt_tcm_events_p),
+      .bank_sel         (mgt_bank_sel),
+      .bank_rdata       (mgt_bank_rdata),
+      .cfg_req          (mgt_cfg_req_p),
+      .cfg_ack          (mgt_cfg_ack_p),
+      .cfg_valid        (mgt_cfg_valid_p),
+      .cfg_xfer         (mgt_cfg_xfer),
+      .cmd_req          (mgt_cmd_req_p),
+      .cmd_ack          (mgt_cmd_ack_p),
+      .cmd_op           (mgt_cmd_op),
+      .cmd_inj          (mgt_cmd_inj),
+      .cmd_slot         (mgt_cmd_slot),
+      .cmd_key          (mgt_cmd_key),
+      .cmd_ctr          (mgt_cmd_ctr),
+      .cmd_arg          (mgt_cmd_arg),
+      .cmd_rdata        (mgt_cmd_rdata),
+      .kex_reg_req      (kex_reg_req),
+      .kex_reg_rdata    (kex_reg_rdata),
+      .kex_reg_err      (kex_reg_err),
+      .kex_key_ld_tx    (kex_key_ld_tx),
+      .kex_key_ld_rx    (kex_key_ld_rx),
+      .kex_key_ld_key   (kex_key_ld_key),
+      .kex_key_ld_seq   (kex_key_ld_seq),
+      .kex_key_ld_refuse(kex_key_ld_refuse),
+      .kex_zeroize      (kex_zeroize),
+      .kex_snap         (kex_snap),
+      .kex_snap_clear   (kex_snap_clear),
+      .kex_inj          (mgt_kex_inj)
+  );
+
+  // key-exchange channel
+  assign irq               = mgt_irq || kex_irq;
+  assign kex_reg_write     = pwrite;
+  assign kex_reg_addr      = paddr[KD_KEX_ADDR_W-1:0];
+  assign kex_reg_wdata     = pwdata;
+  assign kex_reg_strb      = pstrb;
+  assign kex_inj_tag       = mgt_kex_inj[KD_INJ_KEX_TAG-KD_INJ_KEX_TAG];
+  assign kex_inj_tx_single = mgt_kex_inj[KD_INJ_KEX_TX_ECC_SINGLE-KD_INJ_KEX_TAG];
+  assign kex_inj_tx_double = mgt_kex_inj[KD_INJ_KEX_TX_ECC_DOUBLE-KD_INJ_KEX_TAG];
+  assign kex_inj_rx_single = mgt_kex_inj[KD_INJ_KEX_RX_ECC_SINGLE-KD_INJ_KEX_TAG];
+  assign kex_inj_rx_double = mgt_kex_inj[KD_INJ_KEX_RX_ECC_DOUBLE-KD_INJ_KEX_TAG];
+
+  kd_mgt_kex u_kex (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pclk           (pclk),
+      .presetn        (presetn),
+      .dp_ready       (mgt_dp_ready),
+      .mg_up          (mgt_mg_up),
+      .kex_tx_en      (kex_tx_en),
+      .kex_rx_en      (kex_rx_en),
+      .kex_tx_word    (kex_line_tx_word),
+      .kex_tx_valid   (kex_line_tx_valid),
+      .kex_tx_take    (kex_line_tx_take),
+      .kex_line_ready (kex_line_ready),
+      .kex_tx_underrun(kex_line_tx_underrun),
+      .kex_rx_valid   (kex_line_rx_valid),
+      .kex_rx_word    (kex_line_rx_word),
+      .kex_rx_gap     (kex_line_rx_gap),
+      .gcc_tx_en      (gcc_tx_en),
+      .gcc_tx_word    (gcc_tx_word),
+      .gcc_tx_avail   (gcc_tx_avail),
+      .gcc_tx_pop     (gcc_tx_pop),
+      .gcc_rx_en      (gcc_rx_en),
+      .gcc_rx_valid   (gcc_rx_valid),
+      .gcc_rx_word    (gcc_rx_word),
+      .gcc_rx_gap     (gcc_rx_gap)
   );
 
   kd_mgt_dp u_dp (

@@ -1,7 +1,8 @@
 // APB4 register file in pclk. It holds the configuration, key staging, sticky alarms and the
 // interrupt, and it is the source side of the two handshakes that carry configuration and commands
 // into clk. Every refusal is decided in the access phase from the current state, so a request that
-// gets pslverr never changes anything.
+// gets pslverr never changes anything. Accesses to the key-exchange window go to kd_kex in the same
+// cycle, and its key loads, zeroize, snapshots and insertions are pulses in pclk.
 module kd_mgt_regs (
     pclk,
     presetn,
@@ -38,7 +39,19 @@ module kd_mgt_regs (
     cmd_key,
     cmd_ctr,
     cmd_arg,
-    cmd_rdata
+    cmd_rdata,
+    kex_reg_req,
+    kex_reg_rdata,
+    kex_reg_err,
+    kex_key_ld_tx,
+    kex_key_ld_rx,
+    kex_key_ld_key,
+    kex_key_ld_seq,
+    kex_key_ld_refuse,
+    kex_zeroize,
+    kex_snap,
+    kex_snap_clear,
+    kex_inj
 );
 
   `include "kd_regs.vh"
@@ -91,6 +104,19 @@ module kd_mgt_regs (
   output reg [KD_CTR_W-1:0] cmd_ctr;
   output reg [KD_ARG_W-1:0] cmd_arg;
   input wire [TTI_RDATA_W-1:0] cmd_rdata;
+  // key-exchange channel
+  output wire kex_reg_req;
+  input wire [31:0] kex_reg_rdata;
+  input wire kex_reg_err;
+  output wire kex_key_ld_tx;
+  output wire kex_key_ld_rx;
+  output wire [KD_KEY_W-1:0] kex_key_ld_key;
+  output wire [KD_CTR_W-1:0] kex_key_ld_seq;
+  input wire kex_key_ld_refuse;
+  output wire kex_zeroize;
+  output wire kex_snap;
+  output wire kex_snap_clear;
+  output wire [KD_INJ_KEX_W-1:0] kex_inj;
 
   // status fields used for refusals
   localparam ST_TX_SLOT_ACTIVE = KD_ST_TX_SLOT_ACTIVE;
@@ -150,6 +176,7 @@ module kd_mgt_regs (
   wire sel_val = aligned && (word >= 10'd120) && (word < 10'd128);
   wire sel_tcm_cnt = aligned && (word >= 10'd192) && (word < 10'd192 + KD_TCNT_NUM[9:0]);
   wire sel_bank = sel_cnt || sel_prbs || sel_val || sel_tcm_cnt;
+  wire sel_kex = (paddr[11:8] == KD_REG_KEX_BASE[11:8]);
   wire [2:0] key_word = paddr[4:2];
 
   // tandem connection block, level k at word 4(k-1) of its group
@@ -251,14 +278,24 @@ module kd_mgt_regs (
   wire dm_refused = pwdata[KD_CMD_DM_START] && (!dm_level_ok || cfg_busy ||
       (dm_mode != KD_TCM_CTRL_DM_ORIGINATE) || dm_running);
 
-  wire cmd_refused = cmd_busy || !dp_ready || !cmd_one_hot || load_refused || tti_refused ||
+  // A channel key load goes to kd_kex in this cycle and never waits for the datapath.
+  wire cmd_chan = pwdata[KD_CMD_KEY_LOAD] && pwdata[KD_CMD_KEY_CHAN];
+  wire chan_refused = !cmd_one_hot || (!cmd_dir_rx && kex_key_ld_refuse);
+  wire dp_cmd_refused = cmd_busy || !dp_ready || !cmd_one_hot || load_refused || tti_refused ||
       dm_refused;
-  wire inj_refused = cmd_busy || !dp_ready || (pwdata[KD_INJ_W-1:0] == {KD_INJ_W{1'b0}});
+  wire cmd_refused = cmd_chan ? chan_refused : dp_cmd_refused;
+
+  // INJECT bits 23:19 go to kd_kex, the rest through the handshake
+  wire [KD_INJ_W-1:0] inj_dp = pwdata[KD_INJ_W-1:0];
+  wire [KD_INJ_KEX_W-1:0] inj_kex = pwdata[KD_INJ_KEX_TAG+:KD_INJ_KEX_W];
+  wire inj_refused = cmd_busy || !dp_ready || ({inj_kex, inj_dp} == {(KD_INJ_W + KD_INJ_KEX_W) {1'b0}});
 
   // refusals
   reg err;
   always @* begin
-    if (rd) begin
+    if (sel_kex) begin
+      err = !aligned || kex_reg_err;
+    end else if (rd) begin
       // The bank is refused during any command, not only a snapshot, because after a management
       // reset the command still in flight is not known.
       err = !sel_readable || (sel_bank && (!dp_ready || cmd_busy));
@@ -274,6 +311,19 @@ module kd_mgt_regs (
   wire wr_ok = access && pwrite && !err;
   wire cmd_accept = wr_ok && sel_cmd;
   wire inj_accept = wr_ok && sel_inject;
+  wire chan_accept = cmd_accept && cmd_chan;
+  wire dp_cmd_accept = cmd_accept && !cmd_chan;
+
+  // key-exchange channel: the window and the pulses of accepted commands
+  assign kex_reg_req    = access && sel_kex && aligned;
+  assign kex_key_ld_tx  = chan_accept && !cmd_dir_rx;
+  assign kex_key_ld_rx  = chan_accept && cmd_dir_rx;
+  assign kex_key_ld_key = key_q & {KD_KEY_W{chan_accept}};
+  assign kex_key_ld_seq = load_ctr_q & {KD_CTR_W{chan_accept}};
+  assign kex_zeroize    = dp_cmd_accept && pwdata[KD_CMD_ZEROIZE];
+  assign kex_snap       = dp_cmd_accept && pwdata[KD_CMD_SNAPSHOT];
+  assign kex_snap_clear = dp_cmd_accept && pwdata[KD_CMD_SNAPSHOT_CLEAR];
+  assign kex_inj        = inj_kex & {KD_INJ_KEX_W{inj_accept}};
 
   // summary of the tandem connection and trail trace alarms, ALARM bit 28
   wire tcm_any = |tcm_alarm_q || |tti_alarm_q;
@@ -315,6 +365,7 @@ module kd_mgt_regs (
     prdata = 32'd0;
     if (access && rd && !err && presetn) begin
       case (1'b1)
+        sel_kex: prdata = kex_reg_rdata;
         sel_id: prdata = KD_ID_VALUE;
         sel_version: prdata = KD_VERSION_VALUE;
         sel_ctrl: prdata = {23'd0, ctrl_q};
@@ -426,7 +477,7 @@ module kd_mgt_regs (
       cmd_req <= 1'b0;
       cmd_key <= 256'd0;
       cmd_ctr <= 64'd0;
-    end else if (cmd_accept) begin
+    end else if (dp_cmd_accept) begin
       cmd_req                      <= 1'b1;
       cmd_op[KD_OP_SNAP]           <= pwdata[KD_CMD_SNAPSHOT];
       cmd_op[KD_OP_SNAP_CLEAR]     <= pwdata[KD_CMD_SNAPSHOT_CLEAR];
@@ -445,10 +496,10 @@ module kd_mgt_regs (
         cmd_key <= key_q;
         cmd_ctr <= load_ctr_q;
       end
-    end else if (inj_accept) begin
+    end else if (inj_accept && (inj_dp != {KD_INJ_W{1'b0}})) begin
       cmd_req <= 1'b1;
       cmd_op  <= {KD_OP_W{1'b0}};
-      cmd_inj <= pwdata[KD_INJ_W-1:0];
+      cmd_inj <= inj_dp;
       cmd_arg <= {KD_ARG_W{1'b0}};
     end else if (cmd_req && cmd_ack) begin
       cmd_req <= 1'b0;

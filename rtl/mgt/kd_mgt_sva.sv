@@ -231,5 +231,5 @@ bind kd_mgt kd_mgt_sva u_kd_mgt_sva (
     .tcm_irq_en    (u_regs.tcm_irq_en_q),
     .tti_alarm     (u_regs.tti_alarm_q),
     .tti_irq_en    (u_regs.tti_irq_en_q),
-    .irq           (irq)
+    .irq           (u_regs.irq)
 );

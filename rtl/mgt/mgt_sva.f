@@ -1,1 +1,2 @@
 kd_mgt_sva.sv
+kd_mgt_kex_sva.sv
