@@ -53,6 +53,12 @@ localparam KD_KEX_ST_ZEROIZE_BUSY = 17;
 localparam KD_KEX_ST_ENGINE_BUSY = 18;
 localparam KD_KEX_ST_TX_ON_WIRE = 19;
 localparam KD_KEX_ST_LINE_READY = 20;
+localparam KD_KEX_ST_TX_QUEUED_W = 4;
+localparam KD_KEX_ST_RX_COUNT_W = 3;
+
+// KEX_SLOTS fields, one state field per slot
+localparam KD_KEX_SLOTS_TX = 0;
+localparam KD_KEX_SLOTS_RX = 16;
 
 // KEX_RX_INFO fields
 localparam KD_KEX_INFO_LEN = 0;
@@ -96,6 +102,7 @@ localparam KD_KEX_CNT_ECC_UNCORR = 14;
 localparam KD_KEX_CNT_REFUSED = 15;
 localparam KD_KEX_CNT_NUM = 16;
 localparam KD_KEX_CNT_W = 32;
+localparam KD_KEX_INC_W = 3;
 
 // slot states, transmit
 localparam KD_KEX_SLOTS_N = 4;
@@ -152,4 +159,6 @@ localparam [1:0] KD_KEX_RES_OK = 2'd0;
 localparam [1:0] KD_KEX_RES_TAG = 2'd1;
 localparam [1:0] KD_KEX_RES_ECC = 2'd2;
 localparam [1:0] KD_KEX_RES_REPLAY = 2'd3;
+localparam KD_KEX_QUEUE = 10;
+localparam KD_KEX_ENTRY_W = 5;
 /* verilator lint_on UNUSEDPARAM */

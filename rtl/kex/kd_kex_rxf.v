@@ -1,0 +1,301 @@
+// Receive deframer. It takes the four bytes of each channel word one a
+// cycle, removes the stuffing, captures the header and tag into registers
+// and writes the payload into the slot it got at the frame's first byte,
+// never past the header's length. At the closing flag it checks length,
+// FCS and the early replay filter, in that order, and hands the frame on.
+module kd_kex_rxf (
+    clk,
+    rst_n,
+    rx_en,
+    line_ready,
+    stop,
+    kill,
+    line_rx_valid,
+    line_rx_word,
+    line_rx_gap,
+    slot_free,
+    slot_pick,
+    filter_max,
+    key_usable,
+    store_start,
+    store_slot,
+    store_drop,
+    close_ok,
+    hdr_type,
+    hdr_len,
+    hdr_seq,
+    hdr_tag,
+    in_frame,
+    mem_req,
+    mem_row,
+    mem_wdata,
+    ev_fcs,
+    ev_len,
+    ev_replay,
+    ev_abort,
+    ev_overrun,
+    ev_key
+);
+
+  `include "kd_kex.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire rx_en;
+  input wire line_ready;
+  input wire stop;
+  input wire kill;
+  // line
+  input wire line_rx_valid;
+  input wire [31:0] line_rx_word;
+  input wire line_rx_gap;
+  // slots and checks
+  input wire slot_free;
+  input wire [KD_KEX_SLOT_W-1:0] slot_pick;
+  input wire [KD_KEX_SEQ_W-1:0] filter_max;
+  input wire key_usable;
+  output wire store_start;
+  output reg [KD_KEX_SLOT_W-1:0] store_slot;
+  output wire store_drop;
+  output wire close_ok;
+  output reg [7:0] hdr_type;
+  output reg [KD_KEX_LEN_W-1:0] hdr_len;
+  output reg [KD_KEX_SEQ_W-1:0] hdr_seq;
+  output reg [KD_KEX_BLK_W-1:0] hdr_tag;
+  output wire in_frame;
+  // slot RAM writes
+  output reg mem_req;
+  output reg [KD_KEX_ROW_W-1:0] mem_row;
+  output reg [31:0] mem_wdata;
+  // drops
+  output reg ev_fcs;
+  output reg ev_len;
+  output reg ev_replay;
+  output reg ev_abort;
+  output reg ev_overrun;
+  output reg ev_key;
+
+  localparam [1:0] ST_HUNT = 2'd0;
+  localparam [1:0] ST_IDLE = 2'd1;
+  localparam [1:0] ST_FRAME = 2'd2;
+
+  localparam [2:0] PART_HDR = 3'd0;
+  localparam [2:0] PART_PAY = 3'd1;
+  localparam [2:0] PART_TAG = 3'd2;
+  localparam [2:0] PART_FCS = 3'd3;
+  localparam [2:0] PART_END = 3'd4;
+
+  localparam [KD_KEX_LEN_W-1:0] HDR_LAST = KD_KEX_HDR_BYTES - 1;
+  localparam [KD_KEX_LEN_W-1:0] TAG_LAST = KD_KEX_TAG_BYTES - 1;
+  localparam [KD_KEX_LEN_W-1:0] FCS_LAST = KD_KEX_FCS_BYTES - 1;
+  localparam [KD_KEX_LEN_W-1:0] LEN_MAX = KD_KEX_MAX_LEN;
+
+  wire run = rx_en && line_ready;
+  wire word_in = line_rx_valid && run && !stop;
+
+  // bytes of the last word
+  reg [31:0] byte_buf;
+  reg [2:0] byte_count;
+  wire [7:0] rx_byte = byte_buf[31:24];
+
+  // frame state
+  reg [1:0] state;
+  reg overrun;
+  reg esc;
+  reg [2:0] part;
+  reg [KD_KEX_LEN_W-1:0] index;
+  reg [7:0] len_hi;
+  reg [31:0] fcs;
+  reg [31:0] row_buf;
+
+  wire [7:0] data_byte = esc ? rx_byte ^ KD_KEX_ESC_XOR : rx_byte;
+  wire [31:0] fcs_next;
+
+  kd_kex_fcs u_fcs (
+      .fcs_in (fcs),
+      .data   (data_byte),
+      .fcs_out(fcs_next)
+  );
+
+  // byte classes
+  wire byte_step = (byte_count != 3'd0) && !word_in;
+  wire is_flag = byte_step && (rx_byte == KD_KEX_FLAG);
+  wire is_esc = byte_step && !esc && (rx_byte == KD_KEX_ESC);
+  wire is_data = byte_step && !is_flag && !is_esc;
+  wire framing = (state == ST_FRAME);
+
+  // the length field completes at byte 3
+  wire [15:0] len_field = {len_hi, data_byte};
+  wire len_bad = (len_field == 16'd0) || (len_field > {7'd0, LEN_MAX});
+  wire [KD_KEX_LEN_W-1:0] last_pay = hdr_len - 1'b1;
+  wire row_last = (index[1:0] == 2'd3) || (index == last_pay);
+  wire [31:0] row_merged = row_buf | ({24'd0, data_byte} << {2'd3 - index[1:0], 3'd0});
+
+  // frame ends
+  wire end_kill = stop || kill;
+  wire end_line = !end_kill && (!run || (word_in && line_rx_gap));
+  wire end_abort = !end_kill && !end_line && is_flag && esc;
+  wire end_close = !end_kill && !end_line && is_flag && !esc;
+  wire start = !end_kill && !end_line && is_data && (state == ST_IDLE);
+  wire hdr_len_byte = is_data && framing && (part == PART_HDR) && (index == 9'd3);
+  wire cut_len = !end_kill && !end_line && hdr_len_byte && len_bad;
+  wire cut_long = !end_kill && !end_line && is_data && framing && (part == PART_END);
+
+  wire close_good = (part == PART_END) && (fcs == KD_KEX_FCS_GOOD) && (hdr_seq > filter_max) &&
+      key_usable;
+
+  assign store_start = start && slot_free;
+  assign close_ok = end_close && framing && !overrun && close_good;
+  assign store_drop = framing && !overrun &&
+      (end_kill || end_line || end_abort || cut_len || cut_long || (end_close && !close_good));
+  assign in_frame = framing;
+
+  // drop counts
+  always @(*) begin
+    ev_fcs     = 1'b0;
+    ev_len     = 1'b0;
+    ev_replay  = 1'b0;
+    ev_abort   = 1'b0;
+    ev_overrun = 1'b0;
+    ev_key     = 1'b0;
+    if (overrun) begin
+      // counted once, at its end
+      ev_overrun = end_line || ((state != ST_IDLE) && is_flag);
+    end else if (framing) begin
+      if (end_kill) begin
+        ev_key = 1'b1;
+      end else if (end_line || end_abort) begin
+        ev_abort = 1'b1;
+      end else if (cut_len || cut_long) begin
+        ev_len = 1'b1;
+      end else if (end_close) begin
+        if (part != PART_END) begin
+          ev_len = 1'b1;
+        end else if (fcs != KD_KEX_FCS_GOOD) begin
+          ev_fcs = 1'b1;
+        end else if (hdr_seq <= filter_max) begin
+          ev_replay = 1'b1;
+        end else if (!key_usable) begin
+          ev_key = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byte_buf   <= 32'd0;
+      byte_count <= 3'd0;
+      state      <= ST_HUNT;
+      overrun    <= 1'b0;
+      esc        <= 1'b0;
+      part       <= PART_HDR;
+      index      <= {KD_KEX_LEN_W{1'b0}};
+      len_hi     <= 8'd0;
+      fcs        <= KD_KEX_FCS_INIT;
+      row_buf    <= 32'd0;
+      store_slot <= {KD_KEX_SLOT_W{1'b0}};
+      hdr_type   <= 8'd0;
+      hdr_len    <= {KD_KEX_LEN_W{1'b0}};
+      hdr_seq    <= {KD_KEX_SEQ_W{1'b0}};
+      hdr_tag    <= {KD_KEX_BLK_W{1'b0}};
+      mem_req    <= 1'b0;
+      mem_row    <= {KD_KEX_ROW_W{1'b0}};
+      mem_wdata  <= 32'd0;
+    end else begin
+      mem_req <= 1'b0;
+
+      // words, one at a time
+      if (word_in && !line_rx_gap) begin
+        byte_buf   <= line_rx_word;
+        byte_count <= 3'd4;
+      end else if (end_kill || end_line) begin
+        byte_count <= 3'd0;
+      end else if (byte_step) begin
+        byte_buf   <= {byte_buf[23:0], 8'h00};
+        byte_count <= byte_count - 3'd1;
+      end
+
+      if (end_kill) begin
+        // a frame without a slot is still counted as an overrun at its end
+        state <= ST_HUNT;
+        esc   <= 1'b0;
+      end else if (end_line) begin
+        state   <= ST_HUNT;
+        overrun <= 1'b0;
+        esc     <= 1'b0;
+      end else if (is_flag) begin
+        // a closing flag, or the flag of an abort, opens the next frame
+        state   <= ST_IDLE;
+        overrun <= 1'b0;
+        esc     <= 1'b0;
+        fcs     <= KD_KEX_FCS_INIT;
+      end else if (is_esc) begin
+        esc <= (state != ST_HUNT);
+      end else if (is_data && (state != ST_HUNT)) begin
+        esc <= 1'b0;
+        fcs <= fcs_next;
+        if (start) begin
+          state      <= ST_FRAME;
+          overrun    <= !slot_free;
+          store_slot <= slot_pick;
+          part       <= PART_HDR;
+          index      <= 9'd1;
+          hdr_type   <= data_byte;
+          row_buf    <= 32'd0;
+        end else if (cut_len || cut_long) begin
+          state <= ST_HUNT;
+        end else begin
+          index <= index + 1'b1;
+          case (part)
+            PART_HDR: begin
+              if (index == 9'd2) begin
+                len_hi <= data_byte;
+              end
+              if (index == 9'd3) begin
+                hdr_len <= len_field[KD_KEX_LEN_W-1:0];
+              end
+              if (index >= 9'd4) begin
+                hdr_seq <= {hdr_seq[KD_KEX_SEQ_W-9:0], data_byte};
+              end
+              if (index == HDR_LAST) begin
+                part  <= PART_PAY;
+                index <= {KD_KEX_LEN_W{1'b0}};
+              end
+            end
+            PART_PAY: begin
+              if (row_last) begin
+                mem_req   <= !overrun;
+                mem_row   <= {store_slot, index[KD_KEX_WORD_W+1:2]};
+                mem_wdata <= row_merged;
+                row_buf   <= 32'd0;
+              end else begin
+                row_buf <= row_merged;
+              end
+              if (index == last_pay) begin
+                part  <= PART_TAG;
+                index <= {KD_KEX_LEN_W{1'b0}};
+              end
+            end
+            PART_TAG: begin
+              hdr_tag <= {hdr_tag[KD_KEX_BLK_W-9:0], data_byte};
+              if (index == TAG_LAST) begin
+                part  <= PART_FCS;
+                index <= {KD_KEX_LEN_W{1'b0}};
+              end
+            end
+            PART_FCS: begin
+              if (index == FCS_LAST) begin
+                part <= PART_END;
+              end
+            end
+            default: begin
+              index <= index;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+endmodule

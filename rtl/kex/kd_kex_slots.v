@@ -1,0 +1,692 @@
+// Slot states of both directions with the header and tag registers beside
+// the slots, the data ports, the order of ready messages and the dispatch
+// of engine jobs. Every state change of a slot is made here, from the
+// framer, deframer, engine and APB events of the cycle. Zeroize holds every
+// slot FREE and the queues empty while it runs.
+module kd_kex_slots (
+    clk,
+    rst_n,
+    stop,
+    zero_start,
+    send_acc,
+    send_len,
+    send_type,
+    send_seq,
+    txd_acc,
+    txd_data,
+    rxd_acc,
+    release_acc,
+    inj_tag,
+    tx_load,
+    rx_apply,
+    rx_load_pend,
+    rx_floor,
+    hkey_done_tx,
+    hkey_done_rx,
+    next_valid,
+    next_slot,
+    wire_slot,
+    wire_type,
+    wire_len,
+    wire_seq,
+    wire_tag,
+    msg_start,
+    msg_sent,
+    msg_lost,
+    msg_ecc,
+    slot_free,
+    slot_pick,
+    filter_max,
+    store_start,
+    store_slot,
+    store_drop,
+    close_ok,
+    hdr_type,
+    hdr_len,
+    hdr_seq,
+    hdr_tag,
+    job_start,
+    job_kind,
+    job_dir,
+    job_slot,
+    job_type,
+    job_len,
+    job_seq,
+    job_tag,
+    job_busy,
+    job_done,
+    job_result,
+    job_out,
+    engine_idle,
+    txm_req,
+    txm_row,
+    txm_wdata,
+    txm_gnt,
+    rxm_req,
+    rxm_row,
+    rxm_gnt,
+    rxm_rvalid,
+    rxm_rdata,
+    rxm_rdouble,
+    fill_valid,
+    fill_slot,
+    fill_words,
+    tx_busy,
+    tx_committed,
+    rd_valid,
+    rx_count,
+    rd_damaged,
+    rd_type,
+    rd_len,
+    rd_seq,
+    rd_word,
+    tx_states,
+    rx_states,
+    ev_tx_sent,
+    ev_tx_freed,
+    ev_tx_lost,
+    ev_tx_ecc,
+    ev_rx_accepted,
+    ev_tag,
+    ev_replay,
+    ev_rx_ecc,
+    ev_rx_key
+);
+
+  `include "kd_kex.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire stop;
+  input wire zero_start;
+  // APB commands, already checked
+  input wire send_acc;
+  input wire [KD_KEX_LEN_W-1:0] send_len;
+  input wire [7:0] send_type;
+  input wire [KD_KEX_SEQ_W-1:0] send_seq;
+  input wire txd_acc;
+  input wire [31:0] txd_data;
+  input wire rxd_acc;
+  input wire release_acc;
+  input wire inj_tag;
+  // key loads
+  input wire tx_load;
+  input wire rx_apply;
+  input wire rx_load_pend;
+  input wire [KD_KEX_SEQ_W-1:0] rx_floor;
+  output wire hkey_done_tx;
+  output wire hkey_done_rx;
+  // framer
+  output wire next_valid;
+  output wire [KD_KEX_SLOT_W-1:0] next_slot;
+  input wire [KD_KEX_SLOT_W-1:0] wire_slot;
+  output wire [7:0] wire_type;
+  output wire [KD_KEX_LEN_W-1:0] wire_len;
+  output wire [KD_KEX_SEQ_W-1:0] wire_seq;
+  output wire [KD_KEX_BLK_W-1:0] wire_tag;
+  input wire msg_start;
+  input wire msg_sent;
+  input wire msg_lost;
+  input wire msg_ecc;
+  // deframer
+  output wire slot_free;
+  output wire [KD_KEX_SLOT_W-1:0] slot_pick;
+  output wire [KD_KEX_SEQ_W-1:0] filter_max;
+  input wire store_start;
+  input wire [KD_KEX_SLOT_W-1:0] store_slot;
+  input wire store_drop;
+  input wire close_ok;
+  input wire [7:0] hdr_type;
+  input wire [KD_KEX_LEN_W-1:0] hdr_len;
+  input wire [KD_KEX_SEQ_W-1:0] hdr_seq;
+  input wire [KD_KEX_BLK_W-1:0] hdr_tag;
+  // engine
+  output wire job_start;
+  output wire [KD_KEX_JOB_W-1:0] job_kind;
+  output wire job_dir;
+  output wire [KD_KEX_SLOT_W-1:0] job_slot;
+  output wire [7:0] job_type;
+  output wire [KD_KEX_LEN_W-1:0] job_len;
+  output wire [KD_KEX_SEQ_W-1:0] job_seq;
+  output wire [KD_KEX_BLK_W-1:0] job_tag;
+  input wire job_busy;
+  input wire job_done;
+  input wire [KD_KEX_RES_W-1:0] job_result;
+  input wire [KD_KEX_BLK_W-1:0] job_out;
+  output wire engine_idle;
+  // transmit RAM, data port writes
+  output wire txm_req;
+  output reg [KD_KEX_ROW_W-1:0] txm_row;
+  output reg [31:0] txm_wdata;
+  input wire txm_gnt;
+  // receive RAM, data port prefetch
+  output wire rxm_req;
+  output wire [KD_KEX_ROW_W-1:0] rxm_row;
+  input wire rxm_gnt;
+  input wire rxm_rvalid;
+  input wire [31:0] rxm_rdata;
+  input wire rxm_rdouble;
+  // status
+  output reg fill_valid;
+  output reg [KD_KEX_SLOT_W-1:0] fill_slot;
+  output reg [KD_KEX_WORD_W:0] fill_words;
+  output wire tx_busy;
+  output wire [2:0] tx_committed;
+  output reg rd_valid;
+  output wire [2:0] rx_count;
+  output reg rd_damaged;
+  output wire [7:0] rd_type;
+  output wire [KD_KEX_LEN_W-1:0] rd_len;
+  output wire [KD_KEX_SEQ_W-1:0] rd_seq;
+  output wire [31:0] rd_word;
+  output wire [KD_KEX_STATE_W*KD_KEX_SLOTS_N-1:0] tx_states;
+  output wire [KD_KEX_STATE_W*KD_KEX_SLOTS_N-1:0] rx_states;
+  // events
+  output wire ev_tx_sent;
+  output wire ev_tx_freed;
+  output wire [2:0] ev_tx_lost;
+  output wire [1:0] ev_tx_ecc;
+  output wire ev_rx_accepted;
+  output wire ev_tag;
+  output wire ev_replay;
+  output wire ev_rx_ecc;
+  output wire [2:0] ev_rx_key;
+
+  localparam SLOTS = KD_KEX_SLOTS_N;
+  localparam SW = KD_KEX_SLOT_W;
+
+  // ---------------------------------------------------------------------
+  // slot registers
+
+  reg [KD_KEX_STATE_W-1:0] tx_state[0:SLOTS-1];
+  reg [KD_KEX_STATE_W-1:0] rx_state[0:SLOTS-1];
+  reg [7:0] tx_type_q[0:SLOTS-1];
+  reg [KD_KEX_LEN_W-1:0] tx_len_q[0:SLOTS-1];
+  reg [KD_KEX_SEQ_W-1:0] tx_seq_q[0:SLOTS-1];
+  reg [KD_KEX_BLK_W-1:0] tx_tag_q[0:SLOTS-1];
+  reg [7:0] rx_type_q[0:SLOTS-1];
+  reg [KD_KEX_LEN_W-1:0] rx_len_q[0:SLOTS-1];
+  reg [KD_KEX_SEQ_W-1:0] rx_seq_q[0:SLOTS-1];
+  reg [KD_KEX_BLK_W-1:0] rx_tag_q[0:SLOTS-1];
+
+  // state summaries
+  reg [SLOTS-1:0] tx_free;
+  reg [SLOTS-1:0] tx_commit;
+  reg [SLOTS-1:0] rx_free;
+  reg [SLOTS-1:0] rx_queued;
+  reg [SLOTS-1:0] rx_held;
+  integer s;
+
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      tx_free[s] = (tx_state[s] == KD_KEX_TX_FREE);
+      tx_commit[s] = (tx_state[s] == KD_KEX_TX_QUEUED) || (tx_state[s] == KD_KEX_TX_READY) ||
+          (tx_state[s] == KD_KEX_TX_WIRE);
+      rx_free[s] = (rx_state[s] == KD_KEX_RX_FREE);
+      rx_queued[s] = (rx_state[s] == KD_KEX_RX_QUEUED);
+      rx_held[s] = (rx_state[s] == KD_KEX_RX_READY) || (rx_state[s] == KD_KEX_RX_READ);
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_state_out
+      assign tx_states[KD_KEX_STATE_W*g+:KD_KEX_STATE_W] = tx_state[g];
+      assign rx_states[KD_KEX_STATE_W*g+:KD_KEX_STATE_W] = rx_state[g];
+    end
+  endgenerate
+
+  // lowest free slot of each direction
+  wire [SW-1:0] tx_pick = tx_free[0] ? 2'd0 : tx_free[1] ? 2'd1 : tx_free[2] ? 2'd2 : 2'd3;
+  assign slot_pick = rx_free[0] ? 2'd0 : rx_free[1] ? 2'd1 : rx_free[2] ? 2'd2 : 2'd3;
+  assign slot_free = |rx_free && !stop;
+
+  function automatic [2:0] count4(input [3:0] bits);
+    count4 = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]};
+  endfunction
+
+  assign tx_busy      = |tx_commit;
+  assign tx_committed = count4(tx_commit);
+  assign rx_count     = count4(rx_held);
+
+  // ---------------------------------------------------------------------
+  // ready orders, oldest at the head
+
+  reg [SW-1:0] tx_order[0:SLOTS-1];
+  reg [2:0] tx_order_count;
+  reg [SW-1:0] rx_order[0:SLOTS-1];
+  reg [2:0] rx_order_count;
+
+  assign next_valid = (tx_order_count != 3'd0) && !stop;
+  assign next_slot  = tx_order[0];
+
+  // ---------------------------------------------------------------------
+  // job queue and the running job
+
+  wire                      queue_valid;
+  wire [KD_KEX_ENTRY_W-1:0] queue_head;
+  reg                       run_valid;
+  reg  [KD_KEX_ENTRY_W-1:0] run_entry;
+  reg                       inj_tag_pend;
+
+  assign engine_idle = !run_valid && !job_busy;
+  assign job_start   = engine_idle && queue_valid && !rx_load_pend && !stop;
+
+  wire [KD_KEX_ENTRY_W-1:0] job_entry = run_valid ? run_entry : queue_head;
+  assign job_kind = job_entry[KD_KEX_ENTRY_W-1:SW+1];
+  assign job_dir  = job_entry[SW];
+  assign job_slot = job_entry[SW-1:0];
+
+  wire job_tx = (job_kind == KD_KEX_JOB_TX);
+  wire job_rx = (job_kind == KD_KEX_JOB_RX);
+  assign job_type = job_tx ? tx_type_q[job_slot] : job_rx ? rx_type_q[job_slot] : 8'd0;
+  assign job_len = job_tx ? tx_len_q[job_slot] : job_rx ? rx_len_q[job_slot] : {KD_KEX_LEN_W{1'b0}};
+  assign job_seq = job_tx ? tx_seq_q[job_slot] : job_rx ? rx_seq_q[job_slot] : {KD_KEX_SEQ_W{1'b0}};
+  assign job_tag = job_rx ? rx_tag_q[job_slot] : {KD_KEX_BLK_W{1'b0}};
+
+  // results
+  wire done = job_done && run_valid && !stop;
+  wire [KD_KEX_JOB_W-1:0] done_kind = run_entry[KD_KEX_ENTRY_W-1:SW+1];
+  wire done_dir = run_entry[SW];
+  wire [SW-1:0] done_slot = run_entry[SW-1:0];
+  wire done_ok = (job_result == KD_KEX_RES_OK);
+  wire done_tx = done && (done_kind == KD_KEX_JOB_TX);
+  wire done_rx = done && (done_kind == KD_KEX_JOB_RX);
+  wire done_hkey = done && (done_kind == KD_KEX_JOB_HKEY);
+
+  assign hkey_done_tx = done_hkey && !done_dir;
+  assign hkey_done_rx = done_hkey && done_dir;
+
+  // Requests: a send, a closing frame and a receive key change can meet in
+  // one cycle. Each waits in its own pending bit and one enters the queue a
+  // cycle, hash-key jobs first, so every request enters within four cycles.
+  reg pend_hkey_tx;
+  reg pend_hkey_rx;
+  reg pend_tx;
+  reg pend_rx;
+  reg [SW-1:0] pend_tx_slot;
+  reg [SW-1:0] pend_rx_slot;
+  reg push;
+  reg [KD_KEX_ENTRY_W-1:0] push_entry;
+
+  always @(*) begin
+    push       = 1'b1;
+    push_entry = {KD_KEX_JOB_HKEY, 1'b0, {SW{1'b0}}};
+    if (pend_hkey_tx) begin
+      push_entry = {KD_KEX_JOB_HKEY, 1'b0, {SW{1'b0}}};
+    end else if (pend_hkey_rx) begin
+      push_entry = {KD_KEX_JOB_HKEY, 1'b1, {SW{1'b0}}};
+    end else if (pend_tx) begin
+      push_entry = {KD_KEX_JOB_TX, 1'b0, pend_tx_slot};
+    end else if (pend_rx) begin
+      push_entry = {KD_KEX_JOB_RX, 1'b1, pend_rx_slot};
+    end else begin
+      push = 1'b0;
+    end
+  end
+
+  wire push_hkey_tx = push && pend_hkey_tx;
+  wire push_hkey_rx = push && !pend_hkey_tx && pend_hkey_rx;
+  wire push_tx = push && !pend_hkey_tx && !pend_hkey_rx && pend_tx;
+  wire push_rx = push && !pend_hkey_tx && !pend_hkey_rx && !pend_tx && pend_rx;
+
+  // a receive key change drops the frame waiting here as well
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_hkey_tx <= 1'b0;
+      pend_hkey_rx <= 1'b0;
+      pend_tx      <= 1'b0;
+      pend_rx      <= 1'b0;
+      pend_tx_slot <= {SW{1'b0}};
+      pend_rx_slot <= {SW{1'b0}};
+    end else if (stop) begin
+      pend_hkey_tx <= 1'b0;
+      pend_hkey_rx <= 1'b0;
+      pend_tx      <= 1'b0;
+      pend_rx      <= 1'b0;
+    end else begin
+      pend_hkey_tx <= tx_load || (pend_hkey_tx && !push_hkey_tx);
+      pend_hkey_rx <= rx_apply || (pend_hkey_rx && !push_hkey_rx);
+      pend_tx      <= send_acc || (pend_tx && !push_tx);
+      pend_rx      <= close_ok || (pend_rx && !push_rx && !rx_apply);
+      if (send_acc) begin
+        pend_tx_slot <= fill_slot;
+      end
+      if (close_ok) begin
+        pend_rx_slot <= store_slot;
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kd_kex_queue u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (stop),
+      .kill_rx   (rx_apply),
+      .push      (push && !stop),
+      .push_entry(push_entry),
+      .pop       (job_start),
+      .head_valid(queue_valid),
+      .head_entry(queue_head),
+      .full      (queue_full)
+  );
+
+  // ---------------------------------------------------------------------
+  // transmit data port
+
+  reg txm_pend;
+  assign txm_req = txm_pend && !stop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txm_pend  <= 1'b0;
+      txm_row   <= {KD_KEX_ROW_W{1'b0}};
+      txm_wdata <= 32'd0;
+    end else if (stop) begin
+      txm_pend <= 1'b0;
+    end else if (txd_acc) begin
+      txm_pend  <= 1'b1;
+      txm_row   <= {fill_slot, fill_words[KD_KEX_WORD_W-1:0]};
+      txm_wdata <= txd_data;
+    end else if (txm_gnt) begin
+      txm_pend <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // receive data port: the prefetch register holds the next word
+
+  reg [SW-1:0] rd_slot;
+  reg [KD_KEX_WORD_W:0] pf_word;
+  reg pf_req;
+  reg pf_wait;
+  reg pf_ready;
+  reg [31:0] pf_data;
+
+  wire [KD_KEX_LEN_W-1:0] rd_len_all = rx_len_q[rd_slot];
+  wire [KD_KEX_WORD_W:0] rd_words = rd_len_all[KD_KEX_LEN_W-1:2] + {6'd0, |rd_len_all[1:0]};
+  wire [KD_KEX_WORD_W:0] pf_word_next = pf_word + {{KD_KEX_WORD_W{1'b0}}, !pf_word[KD_KEX_WORD_W]};
+  wire pf_more = (pf_word_next < rd_words);
+  wire pf_now = rxd_acc && pf_more;
+
+  assign rxm_req = (pf_req || pf_now) && rd_valid && !stop;
+  assign rxm_row = {rd_slot, pf_now ? pf_word_next[KD_KEX_WORD_W-1:0] : pf_word[KD_KEX_WORD_W-1:0]};
+  wire pf_arrive = pf_wait && rxm_rvalid;
+
+  // the engine leaves the bytes past the length of the last row undefined
+  reg [KD_KEX_WORD_W:0] pf_fetch;
+  wire pf_fetch_last = (pf_fetch == rd_words - 1'b1);
+  reg [31:0] pf_mask;
+
+  always @(*) begin
+    pf_mask = 32'hFFFF_FFFF;
+    if (pf_fetch_last) begin
+      case (rd_len_all[1:0])
+        2'd1: pf_mask = 32'hFF00_0000;
+        2'd2: pf_mask = 32'hFFFF_0000;
+        2'd3: pf_mask = 32'hFFFF_FF00;
+        default: pf_mask = 32'hFFFF_FFFF;
+      endcase
+    end
+  end
+
+  wire [31:0] pf_arrive_data = rxm_rdata & pf_mask;
+
+  assign rd_word = pf_ready ? pf_data : pf_arrive ? pf_arrive_data : 32'd0;
+  assign rd_type = rd_valid ? rx_type_q[rd_slot] : 8'd0;
+  assign rd_len  = rd_valid ? rd_len_all : {KD_KEX_LEN_W{1'b0}};
+  assign rd_seq  = rd_valid ? rx_seq_q[rd_slot] : {KD_KEX_SEQ_W{1'b0}};
+
+  wire rd_take = !rd_valid && (rx_order_count != 3'd0) && !stop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid   <= 1'b0;
+      rd_slot    <= {SW{1'b0}};
+      rd_damaged <= 1'b0;
+      pf_word    <= {(KD_KEX_WORD_W + 1) {1'b0}};
+      pf_req     <= 1'b0;
+      pf_wait    <= 1'b0;
+      pf_ready   <= 1'b0;
+      pf_data    <= 32'd0;
+      pf_fetch   <= {(KD_KEX_WORD_W + 1) {1'b0}};
+    end else if (stop) begin
+      rd_valid   <= 1'b0;
+      rd_damaged <= 1'b0;
+      pf_req     <= 1'b0;
+      pf_wait    <= 1'b0;
+      pf_ready   <= 1'b0;
+      pf_data    <= 32'd0;
+    end else if (release_acc) begin
+      rd_valid   <= 1'b0;
+      rd_damaged <= 1'b0;
+      pf_req     <= 1'b0;
+      pf_wait    <= 1'b0;
+      pf_ready   <= 1'b0;
+      pf_data    <= 32'd0;
+    end else if (rd_take) begin
+      rd_valid <= 1'b1;
+      rd_slot  <= rx_order[0];
+      pf_word  <= {(KD_KEX_WORD_W + 1) {1'b0}};
+      pf_req   <= 1'b1;
+      pf_wait  <= 1'b0;
+      pf_ready <= 1'b0;
+    end else begin
+      if (pf_arrive) begin
+        pf_wait  <= 1'b0;
+        pf_ready <= 1'b1;
+        pf_data  <= pf_arrive_data;
+        if (rxm_rdouble) begin
+          rd_damaged <= 1'b1;
+        end
+      end
+      if (rxd_acc) begin
+        pf_word <= pf_word_next;
+        if (pf_more) begin
+          pf_ready <= 1'b0;
+        end else begin
+          // reads past the message end read zero
+          pf_ready <= 1'b1;
+          pf_data  <= 32'd0;
+        end
+      end
+      if (rxm_req) begin
+        pf_req  <= !rxm_gnt;
+        pf_wait <= rxm_gnt;
+        if (rxm_gnt) begin
+          pf_fetch <= {1'b0, rxm_row[KD_KEX_WORD_W-1:0]};
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // slot state changes
+
+  wire tx_job_ok = done_tx && done_ok;
+  wire tx_job_drop = done_tx && !done_ok;
+  wire rx_job_ok = done_rx && done_ok;
+  wire wire_end = msg_sent || msg_lost || msg_ecc;
+  wire fill_need = !fill_valid || send_acc;
+  wire fill_take = !stop && fill_need && |tx_free;
+  wire [2:0] zero_tx_lost = zero_start ? tx_committed : 3'd0;
+  wire [2:0] zero_rx_key = zero_start ? count4(rx_queued) : 3'd0;
+  wire [2:0] apply_rx_key = rx_apply ? count4(rx_queued) : 3'd0;
+  wire [KD_KEX_BLK_W-1:0] inj_mask = {7'd0, inj_tag_pend, 120'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        tx_state[s]  <= KD_KEX_TX_FREE;
+        rx_state[s]  <= KD_KEX_RX_FREE;
+        tx_type_q[s] <= 8'd0;
+        tx_len_q[s]  <= {KD_KEX_LEN_W{1'b0}};
+        tx_seq_q[s]  <= {KD_KEX_SEQ_W{1'b0}};
+        tx_tag_q[s]  <= {KD_KEX_BLK_W{1'b0}};
+        rx_type_q[s] <= 8'd0;
+        rx_len_q[s]  <= {KD_KEX_LEN_W{1'b0}};
+        rx_seq_q[s]  <= {KD_KEX_SEQ_W{1'b0}};
+        rx_tag_q[s]  <= {KD_KEX_BLK_W{1'b0}};
+      end
+      fill_valid <= 1'b0;
+      fill_slot  <= {SW{1'b0}};
+      fill_words <= {(KD_KEX_WORD_W + 1) {1'b0}};
+    end else if (stop) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        tx_state[s] <= KD_KEX_TX_FREE;
+        rx_state[s] <= KD_KEX_RX_FREE;
+        tx_tag_q[s] <= {KD_KEX_BLK_W{1'b0}};
+        rx_tag_q[s] <= {KD_KEX_BLK_W{1'b0}};
+      end
+      fill_valid <= 1'b0;
+      fill_words <= {(KD_KEX_WORD_W + 1) {1'b0}};
+    end else begin
+      // transmit
+      if (txd_acc) begin
+        fill_words <= fill_words + 1'b1;
+      end
+      if (send_acc) begin
+        tx_state[fill_slot]  <= KD_KEX_TX_QUEUED;
+        tx_type_q[fill_slot] <= send_type;
+        tx_len_q[fill_slot]  <= send_len;
+        tx_seq_q[fill_slot]  <= send_seq;
+      end
+      if (fill_need) begin
+        fill_valid <= |tx_free;
+        fill_words <= {(KD_KEX_WORD_W + 1) {1'b0}};
+      end
+      if (fill_take) begin
+        fill_slot         <= tx_pick;
+        tx_state[tx_pick] <= KD_KEX_TX_FILL;
+      end
+      if (tx_job_ok) begin
+        tx_state[done_slot] <= KD_KEX_TX_READY;
+        tx_tag_q[done_slot] <= job_out ^ inj_mask;
+      end
+      if (tx_job_drop) begin
+        tx_state[done_slot] <= KD_KEX_TX_FREE;
+      end
+      if (msg_start) begin
+        tx_state[next_slot] <= KD_KEX_TX_WIRE;
+      end
+      if (wire_end) begin
+        tx_state[wire_slot] <= KD_KEX_TX_FREE;
+      end
+
+      // receive
+      if (store_start) begin
+        rx_state[slot_pick] <= KD_KEX_RX_STORE;
+      end
+      if (store_drop) begin
+        rx_state[store_slot] <= KD_KEX_RX_FREE;
+      end
+      if (close_ok) begin
+        rx_state[store_slot]  <= KD_KEX_RX_QUEUED;
+        rx_type_q[store_slot] <= hdr_type;
+        rx_len_q[store_slot]  <= hdr_len;
+        rx_seq_q[store_slot]  <= hdr_seq;
+        rx_tag_q[store_slot]  <= hdr_tag;
+      end
+      if (rx_apply) begin
+        for (s = 0; s < SLOTS; s = s + 1) begin
+          if (rx_queued[s]) begin
+            rx_state[s] <= KD_KEX_RX_FREE;
+          end
+        end
+      end
+      if (done_rx) begin
+        rx_state[done_slot] <= done_ok ? KD_KEX_RX_READY : KD_KEX_RX_FREE;
+      end
+      if (rd_take) begin
+        rx_state[rx_order[0]] <= KD_KEX_RX_READ;
+      end
+      if (release_acc) begin
+        rx_state[rd_slot] <= KD_KEX_RX_FREE;
+      end
+    end
+  end
+
+  // ready orders, running job, pending requests
+  reg [KD_KEX_SEQ_W-1:0] rx_last_seq;
+  assign filter_max = |rx_queued ? rx_last_seq : rx_floor;
+
+  wire tx_order_pop = msg_start;
+  wire rx_order_pop = rd_take;
+  wire [2:0] tx_order_left = tx_order_count - {2'b00, tx_order_pop};
+  wire [2:0] rx_order_left = rx_order_count - {2'b00, rx_order_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        tx_order[s] <= {SW{1'b0}};
+        rx_order[s] <= {SW{1'b0}};
+      end
+      tx_order_count <= 3'd0;
+      rx_order_count <= 3'd0;
+      run_valid      <= 1'b0;
+      run_entry      <= {KD_KEX_ENTRY_W{1'b0}};
+      inj_tag_pend   <= 1'b0;
+      rx_last_seq    <= {KD_KEX_SEQ_W{1'b0}};
+    end else if (stop) begin
+      tx_order_count <= 3'd0;
+      rx_order_count <= 3'd0;
+      run_valid      <= 1'b0;
+      rx_last_seq    <= {KD_KEX_SEQ_W{1'b0}};
+      inj_tag_pend   <= inj_tag_pend || inj_tag;
+    end else begin
+      if (tx_order_pop) begin
+        for (s = 0; s < SLOTS - 1; s = s + 1) begin
+          tx_order[s] <= tx_order[s+1];
+        end
+      end
+      if (tx_job_ok) begin
+        tx_order[tx_order_left[1:0]] <= done_slot;
+      end
+      tx_order_count <= tx_order_left + {2'b00, tx_job_ok};
+
+      if (rx_order_pop) begin
+        for (s = 0; s < SLOTS - 1; s = s + 1) begin
+          rx_order[s] <= rx_order[s+1];
+        end
+      end
+      if (rx_job_ok) begin
+        rx_order[rx_order_left[1:0]] <= done_slot;
+      end
+      rx_order_count <= rx_order_left + {2'b00, rx_job_ok};
+
+      if (job_start) begin
+        run_valid <= 1'b1;
+        run_entry <= queue_head;
+      end else if (done) begin
+        run_valid <= 1'b0;
+      end
+
+      inj_tag_pend <= (inj_tag_pend && !tx_job_ok) || inj_tag;
+      if (close_ok) begin
+        rx_last_seq <= hdr_seq;
+      end
+    end
+  end
+
+  // events
+  assign ev_tx_sent = msg_sent;
+  assign ev_tx_freed = wire_end || tx_job_drop || (zero_start && tx_busy);
+  assign ev_tx_lost = zero_start ? zero_tx_lost : {2'b00, msg_lost};
+  assign ev_tx_ecc = {1'b0, msg_ecc} + {1'b0, tx_job_drop};
+  assign ev_rx_accepted = rx_job_ok;
+  assign ev_tag = done_rx && (job_result == KD_KEX_RES_TAG);
+  assign ev_replay = done_rx && (job_result == KD_KEX_RES_REPLAY);
+  assign ev_rx_ecc = done_rx && (job_result == KD_KEX_RES_ECC);
+  assign ev_rx_key = zero_rx_key + apply_rx_key;
+
+  // framer view of the slot on the wire
+  assign wire_type = tx_type_q[wire_slot];
+  assign wire_len = tx_len_q[wire_slot];
+  assign wire_seq = tx_seq_q[wire_slot];
+  assign wire_tag = tx_tag_q[wire_slot];
+
+endmodule

@@ -1,0 +1,1 @@
+kd_kex_sva.sv
