@@ -44,29 +44,21 @@ module kd_kex_ghash (
     end
   endfunction
 
-  // H * x^j for every bit of a digit
-  wire [BLK_W-1:0] ghs_hkey_pow[0:DIGIT_W-1];
-  assign ghs_hkey_pow[0] = hkey;
-
-  genvar power;
-  generate
-    for (power = 1; power < DIGIT_W; power = power + 1) begin : g_pow
-      assign ghs_hkey_pow[power] = times_x(ghs_hkey_pow[power-1]);
-    end
-  endgenerate
-
-  // acc * x^8 + digit * H
+  // acc * x^8 + digit * H, with H * x^j formed step by step
   reg [BLK_W-1:0] ghs_next;
+  reg [BLK_W-1:0] ghs_hkey_pow;
   integer step;
   always @(*) begin
     ghs_next = ghs_acc;
     for (step = 0; step < DIGIT_W; step = step + 1) begin
       ghs_next = times_x(ghs_next);
     end
+    ghs_hkey_pow = hkey;
     for (step = 0; step < DIGIT_W; step = step + 1) begin
       if (ghs_operand[DIGIT_W-1-step]) begin
-        ghs_next = ghs_next ^ ghs_hkey_pow[step];
+        ghs_next = ghs_next ^ ghs_hkey_pow;
       end
+      ghs_hkey_pow = times_x(ghs_hkey_pow);
     end
   end
 
