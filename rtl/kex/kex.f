@@ -7,4 +7,5 @@ kd_kex_slots.v
 kd_kex_keys.v
 kd_kex_cnt.v
 kd_kex_regs.v
+-F kex_eng.f
 kd_kex.v

@@ -1,1 +1,2 @@
+-F kex_eng_sva.f
 kd_kex_sva.sv
