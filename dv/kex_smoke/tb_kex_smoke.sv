@@ -446,6 +446,24 @@ module tb_kex_smoke;
         send_msg(12);
         receive_msg(2000);
         expect_count(KD_KEX_CNT_ECC_UNCORR, 1);
+        // A double error in the ciphertext the job wrote back: the framer aborts the message and
+        // the far end counts the abort.
+        send_msg(12);
+        pulse(inj_tx_double);
+        void'(sent.pop_back());
+        wait_idle();
+        expect_count(KD_KEX_CNT_TX_DROP_ECC, 2);
+        expect_count(KD_KEX_CNT_DROP_ABORT, 1);
+        // a double error in a stored frame drops it at its receive job
+        pulse(inj_rx_double);
+        send_msg(12);
+        void'(sent.pop_back());
+        wait_idle();
+        expect_count(KD_KEX_CNT_RX_DROP_ECC, 1);
+        expect_count(KD_KEX_CNT_ECC_UNCORR, 3);
+        send_msg(12);
+        receive_msg(2000);
+        expect_reg(KD_KEX_ALARM, 32'h0000_3DA3);
       end
 
       "txoff": begin

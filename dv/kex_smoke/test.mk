@@ -4,7 +4,7 @@ KEX_SMOKE_TESTS := basic replay overrun exhaust zeroize errors txoff
 
 TESTS += test-kex-smoke
 
-test-kex-smoke: $(addprefix test-kex-smoke-,$(KEX_SMOKE_TESTS)) test-kex-smoke-basic-100mhz test-kex-elab
+test-kex-smoke: $(addprefix test-kex-smoke-,$(KEX_SMOKE_TESTS)) test-kex-smoke-basic-100mhz test-kex-smoke-macro test-kex-elab
 
 test-kex-smoke-%: model-lib
 	$(call kd_sim,dv/kex_smoke/tb_kex_smoke.f,tb_kex_smoke,1,+TEST=$*,$(BUILD)/kex_smoke/$*.log)
@@ -13,6 +13,10 @@ test-kex-smoke-%: model-lib
 # 117 cycles of 100 MHz.
 test-kex-smoke-basic-100mhz: model-lib
 	$(call kd_sim,dv/kex_smoke/tb_kex_smoke.f,tb_kex_smoke,2,+TEST=basic +PERIOD=117,$(BUILD)/kex_smoke/basic_100mhz.log)
+
+# the slot RAMs on the macro model
+test-kex-smoke-macro: model-lib
+	$(call kd_sim,dv/kex_smoke/tb_kex_smoke_macro.f,tb_kex_smoke,3,+TEST=errors,$(BUILD)/kex_smoke/errors_macro.log)
 
 # the channel alone through synthesis lint: no latch, loop, undriven or multiply driven net
 test-kex-elab:
