@@ -127,6 +127,7 @@ module tb_kex_smoke;
   // line model: a two-word buffer taken at the frame period, flags when empty
   int period = 29;
   int corrupt_in = -1;
+  int gap_in = -1;
   int words_sent = 0;
   logic [31:0] line_buf[$];
   logic [31:0] line_log[$];
@@ -159,10 +160,15 @@ module tb_kex_smoke;
           word = KD_KEX_IDLE_WORD;
           line_tx_underrun <= tx_en;
         end
-        // the corruption lands on a word inside a frame
+        // the corruption or gap lands on a word inside a frame
         if (word != KD_KEX_IDLE_WORD && corrupt_in >= 0) begin
           if (corrupt_in == 0) word[0] = !word[0];
           corrupt_in--;
+        end
+        line_rx_gap <= 1'b0;
+        if (word != KD_KEX_IDLE_WORD && gap_in >= 0) begin
+          line_rx_gap <= (gap_in == 0);
+          gap_in--;
         end
         words_sent++;
         if (logging) line_log.push_back(word);
@@ -480,6 +486,58 @@ module tb_kex_smoke;
         send_msg(50);
         receive_msg(2000);
         expect_count(KD_KEX_CNT_DROP_LEN, 1);
+      end
+
+      "rxkey": begin
+        // A receive key load while the first message's job runs and the second is in the
+        // deframer: the first is delivered under the old key, the second dropped.
+        send_msg(256);
+        send_msg(256);
+        wait (u_dut.close_ok);
+        repeat (50) @(posedge pclk);
+        @(negedge pclk);
+        key_ld_seq = 64'd0;
+        key_ld_rx  = 1'b1;
+        @(negedge pclk);
+        key_ld_rx = 1'b0;
+        receive_msg(2000);
+        void'(sent.pop_front());
+        wait_status(KD_KEX_ST_RX_KEY_BUSY, 1'b0, 400);
+        expect_reg(KD_KEX_RX_FLOOR_LO, 32'd0);
+        wait_idle();
+        expect_count(KD_KEX_CNT_RX_DROP_KEY, 1);
+        send_msg(16);
+        receive_msg(2000);
+        expect_reg(KD_KEX_RX_FLOOR_LO, 32'd102);
+      end
+
+      "gap": begin
+        // an unqualified frame in mid-message aborts it at the receiver
+        gap_in = 5;
+        send_msg(64);
+        void'(sent.pop_back());
+        wait_idle();
+        expect_count(KD_KEX_CNT_DROP_ABORT, 1);
+        send_msg(64);
+        receive_msg(2000);
+      end
+
+      "linecut": begin
+        // the crossing goes down in mid-message, and the next message passes
+        logic [31:0] status;
+        send_msg(200);
+        do reg_rd(KD_KEX_STATUS, status); while (!status[KD_KEX_ST_TX_ON_WIRE]);
+        repeat (10 * period) @(posedge pclk);
+        line_ready = 1'b0;
+        line_buf.delete();
+        repeat (10 * period) @(posedge pclk);
+        line_ready = 1'b1;
+        void'(sent.pop_front());
+        wait_idle();
+        expect_count(KD_KEX_CNT_TX_LOST, 1);
+        expect_count(KD_KEX_CNT_DROP_ABORT, 1);
+        send_msg(50);
+        receive_msg(2000);
       end
 
       default: begin

@@ -1,6 +1,7 @@
-# channel loopback smoke runs: messages, replay, overrun, exhaustion, zeroize, errors, enable off
+# channel loopback smoke runs: messages, replay, overrun, exhaustion, zeroize, errors, enable off,
+# receive key load, gap and line cut
 
-KEX_SMOKE_TESTS := basic replay overrun exhaust zeroize errors txoff
+KEX_SMOKE_TESTS := basic replay overrun exhaust zeroize errors txoff rxkey gap linecut
 
 TESTS += test-kex-smoke
 
