@@ -156,8 +156,8 @@ module kd_kex_slots (
   output wire engine_idle;
   // transmit RAM, data port writes
   output wire txm_req;
-  output reg [KD_KEX_ROW_W-1:0] txm_row;
-  output reg [31:0] txm_wdata;
+  output wire [KD_KEX_ROW_W-1:0] txm_row;
+  output wire [31:0] txm_wdata;
   input wire txm_gnt;
   // receive RAM, data port prefetch
   output wire rxm_req;
@@ -172,9 +172,9 @@ module kd_kex_slots (
   output reg [KD_KEX_WORD_W:0] fill_words;
   output wire tx_busy;
   output wire [2:0] tx_committed;
-  output reg rd_valid;
+  output wire rd_valid;
   output wire [2:0] rx_count;
-  output reg rd_damaged;
+  output wire rd_damaged;
   output wire [7:0] rd_type;
   output wire [KD_KEX_LEN_W-1:0] rd_len;
   output wire [KD_KEX_SEQ_W-1:0] rd_seq;
@@ -376,133 +376,48 @@ module kd_kex_slots (
   );
 
   // ---------------------------------------------------------------------
-  // transmit data port
+  // data ports
 
-  reg txm_pend;
-  assign txm_req = txm_pend && !stop;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      txm_pend  <= 1'b0;
-      txm_row   <= {KD_KEX_ROW_W{1'b0}};
-      txm_wdata <= 32'd0;
-    end else if (stop) begin
-      txm_pend <= 1'b0;
-    end else if (txd_acc) begin
-      txm_pend  <= 1'b1;
-      txm_row   <= {fill_slot, fill_words[KD_KEX_WORD_W-1:0]};
-      txm_wdata <= txd_data;
-    end else if (txm_gnt) begin
-      txm_pend <= 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // receive data port: the prefetch register holds the next word
-
-  reg [SW-1:0] rd_slot;
-  reg [KD_KEX_WORD_W:0] pf_word;
-  reg pf_req;
-  reg pf_wait;
-  reg pf_ready;
-  reg [31:0] pf_data;
-
+  wire [SW-1:0] rd_slot;
   wire [KD_KEX_LEN_W-1:0] rd_len_all = rx_len_q[rd_slot];
-  wire [KD_KEX_WORD_W:0] rd_words = rd_len_all[KD_KEX_LEN_W-1:2] + {6'd0, |rd_len_all[1:0]};
-  wire [KD_KEX_WORD_W:0] pf_word_next = pf_word + {{KD_KEX_WORD_W{1'b0}}, !pf_word[KD_KEX_WORD_W]};
-  wire pf_more = (pf_word_next < rd_words);
-  wire pf_now = rxd_acc && pf_more;
+  wire rd_take = !rd_valid && (rx_order_count != 3'd0) && !stop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rd_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rxm_req = (pf_req || pf_now) && rd_valid && !stop;
-  assign rxm_row = {rd_slot, pf_now ? pf_word_next[KD_KEX_WORD_W-1:0] : pf_word[KD_KEX_WORD_W-1:0]};
-  wire pf_arrive = pf_wait && rxm_rvalid;
+  kd_kex_port u_port (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stop       (stop),
+      .txd_acc    (txd_acc),
+      .txd_data   (txd_data),
+      .fill_slot  (fill_slot),
+      .fill_words (fill_words[KD_KEX_WORD_W-1:0]),
+      .txm_req    (txm_req),
+      .txm_row    (txm_row),
+      .txm_wdata  (txm_wdata),
+      .txm_gnt    (txm_gnt),
+      .rxd_acc    (rxd_acc),
+      .release_acc(release_acc),
+      .take       (rd_take),
+      .take_slot  (rx_order[0]),
+      .rd_len_all (rd_len_all),
+      .rxm_req    (rxm_req),
+      .rxm_row    (rxm_row),
+      .rxm_gnt    (rxm_gnt),
+      .rxm_rvalid (rxm_rvalid),
+      .rxm_rdata  (rxm_rdata),
+      .rxm_rdouble(rxm_rdouble),
+      .rd_valid   (rd_valid),
+      .rd_slot    (rd_slot),
+      .rd_damaged (rd_damaged),
+      .rd_word    (rd_word),
+      .rd_ready   (rd_ready)
+  );
 
-  // the engine leaves the bytes past the length of the last row undefined
-  reg [KD_KEX_WORD_W:0] pf_fetch;
-  wire pf_fetch_last = (pf_fetch == rd_words - 1'b1);
-  reg [31:0] pf_mask;
-
-  always @(*) begin
-    pf_mask = 32'hFFFF_FFFF;
-    if (pf_fetch_last) begin
-      case (rd_len_all[1:0])
-        2'd1: pf_mask = 32'hFF00_0000;
-        2'd2: pf_mask = 32'hFFFF_0000;
-        2'd3: pf_mask = 32'hFFFF_FF00;
-        default: pf_mask = 32'hFFFF_FFFF;
-      endcase
-    end
-  end
-
-  wire [31:0] pf_arrive_data = rxm_rdata & pf_mask;
-
-  assign rd_word = pf_ready ? pf_data : pf_arrive ? pf_arrive_data : 32'd0;
   assign rd_type = rd_valid ? rx_type_q[rd_slot] : 8'd0;
   assign rd_len  = rd_valid ? rd_len_all : {KD_KEX_LEN_W{1'b0}};
   assign rd_seq  = rd_valid ? rx_seq_q[rd_slot] : {KD_KEX_SEQ_W{1'b0}};
-
-  wire rd_take = !rd_valid && (rx_order_count != 3'd0) && !stop;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid   <= 1'b0;
-      rd_slot    <= {SW{1'b0}};
-      rd_damaged <= 1'b0;
-      pf_word    <= {(KD_KEX_WORD_W + 1) {1'b0}};
-      pf_req     <= 1'b0;
-      pf_wait    <= 1'b0;
-      pf_ready   <= 1'b0;
-      pf_data    <= 32'd0;
-      pf_fetch   <= {(KD_KEX_WORD_W + 1) {1'b0}};
-    end else if (stop) begin
-      rd_valid   <= 1'b0;
-      rd_damaged <= 1'b0;
-      pf_req     <= 1'b0;
-      pf_wait    <= 1'b0;
-      pf_ready   <= 1'b0;
-      pf_data    <= 32'd0;
-    end else if (release_acc) begin
-      rd_valid   <= 1'b0;
-      rd_damaged <= 1'b0;
-      pf_req     <= 1'b0;
-      pf_wait    <= 1'b0;
-      pf_ready   <= 1'b0;
-      pf_data    <= 32'd0;
-    end else if (rd_take) begin
-      rd_valid <= 1'b1;
-      rd_slot  <= rx_order[0];
-      pf_word  <= {(KD_KEX_WORD_W + 1) {1'b0}};
-      pf_req   <= 1'b1;
-      pf_wait  <= 1'b0;
-      pf_ready <= 1'b0;
-    end else begin
-      if (pf_arrive) begin
-        pf_wait  <= 1'b0;
-        pf_ready <= 1'b1;
-        pf_data  <= pf_arrive_data;
-        if (rxm_rdouble) begin
-          rd_damaged <= 1'b1;
-        end
-      end
-      if (rxd_acc) begin
-        pf_word <= pf_word_next;
-        if (pf_more) begin
-          pf_ready <= 1'b0;
-        end else begin
-          // reads past the message end read zero
-          pf_ready <= 1'b1;
-          pf_data  <= 32'd0;
-        end
-      end
-      if (rxm_req) begin
-        pf_req  <= !rxm_gnt;
-        pf_wait <= rxm_gnt;
-        if (rxm_gnt) begin
-          pf_fetch <= {1'b0, rxm_row[KD_KEX_WORD_W-1:0]};
-        end
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------
   // slot state changes

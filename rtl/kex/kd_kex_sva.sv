@@ -264,7 +264,7 @@ bind kd_kex kd_kex_sva u_kd_kex_sva (
     .txd_acc      (txd_acc),
     .rxd_acc      (rxd_acc),
     .rd_valid     (rd_valid),
-    .rd_ready     (u_slots.pf_ready || u_slots.pf_arrive),
+    .rd_ready     (u_slots.rd_ready),
     .fill_valid   (fill_valid),
     .fill_slot    (fill_slot),
     .fill_words   (fill_words),
