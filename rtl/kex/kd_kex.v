@@ -628,25 +628,30 @@ module kd_kex (
   );
 
   // an alarm bit is set by any increment of its counters
-  function automatic ev(input integer index);
-    ev = |inc[INC_W*index+:INC_W];
-  endfunction
+  wire [KD_KEX_CNT_NUM-1:0] counted;
 
-  assign alarm_set[KD_KEX_AL_RX_MSG] = ev(KD_KEX_CNT_RX_ACCEPTED);
+  genvar index;
+  generate
+    for (index = 0; index < KD_KEX_CNT_NUM; index = index + 1) begin : g_counted
+      assign counted[index] = |inc[INC_W*index+:INC_W];
+    end
+  endgenerate
+
+  assign alarm_set[KD_KEX_AL_RX_MSG] = counted[KD_KEX_CNT_RX_ACCEPTED];
   assign alarm_set[KD_KEX_AL_TX_FREED] = ev_tx_freed;
-  assign alarm_set[KD_KEX_AL_DROP_FCS] = ev(KD_KEX_CNT_DROP_FCS);
-  assign alarm_set[KD_KEX_AL_DROP_LEN] = ev(KD_KEX_CNT_DROP_LEN);
-  assign alarm_set[KD_KEX_AL_DROP_REPLAY] = ev(KD_KEX_CNT_DROP_REPLAY);
-  assign alarm_set[KD_KEX_AL_DROP_TAG] = ev(KD_KEX_CNT_DROP_TAG);
-  assign alarm_set[KD_KEX_AL_DROP_OVERRUN] = ev(KD_KEX_CNT_DROP_OVERRUN);
-  assign alarm_set[KD_KEX_AL_DROP_ABORT] = ev(KD_KEX_CNT_DROP_ABORT);
-  assign alarm_set[KD_KEX_AL_DROP_ECC] = ev(KD_KEX_CNT_RX_DROP_ECC) || ev(KD_KEX_CNT_TX_DROP_ECC);
-  assign alarm_set[KD_KEX_AL_DROP_KEY] = ev(KD_KEX_CNT_RX_DROP_KEY);
-  assign alarm_set[KD_KEX_AL_UNDERRUN] = ev(KD_KEX_CNT_UNDERRUN);
-  assign alarm_set[KD_KEX_AL_ECC_SINGLE] = ev(KD_KEX_CNT_ECC_CORR);
-  assign alarm_set[KD_KEX_AL_ECC_DOUBLE] = ev(KD_KEX_CNT_ECC_UNCORR);
-  assign alarm_set[KD_KEX_AL_REFUSED] = ev(KD_KEX_CNT_REFUSED);
-  assign alarm_set[KD_KEX_AL_TX_LOST] = ev(KD_KEX_CNT_TX_LOST);
-
+  assign alarm_set[KD_KEX_AL_DROP_FCS] = counted[KD_KEX_CNT_DROP_FCS];
+  assign alarm_set[KD_KEX_AL_DROP_LEN] = counted[KD_KEX_CNT_DROP_LEN];
+  assign alarm_set[KD_KEX_AL_DROP_REPLAY] = counted[KD_KEX_CNT_DROP_REPLAY];
+  assign alarm_set[KD_KEX_AL_DROP_TAG] = counted[KD_KEX_CNT_DROP_TAG];
+  assign alarm_set[KD_KEX_AL_DROP_OVERRUN] = counted[KD_KEX_CNT_DROP_OVERRUN];
+  assign alarm_set[KD_KEX_AL_DROP_ABORT] = counted[KD_KEX_CNT_DROP_ABORT];
+  assign alarm_set[KD_KEX_AL_DROP_ECC] = counted[KD_KEX_CNT_RX_DROP_ECC] ||
+      counted[KD_KEX_CNT_TX_DROP_ECC];
+  assign alarm_set[KD_KEX_AL_DROP_KEY] = counted[KD_KEX_CNT_RX_DROP_KEY];
+  assign alarm_set[KD_KEX_AL_UNDERRUN] = counted[KD_KEX_CNT_UNDERRUN];
+  assign alarm_set[KD_KEX_AL_ECC_SINGLE] = counted[KD_KEX_CNT_ECC_CORR];
+  assign alarm_set[KD_KEX_AL_ECC_DOUBLE] = counted[KD_KEX_CNT_ECC_UNCORR];
+  assign alarm_set[KD_KEX_AL_REFUSED] = counted[KD_KEX_CNT_REFUSED];
+  assign alarm_set[KD_KEX_AL_TX_LOST] = counted[KD_KEX_CNT_TX_LOST];
 
 endmodule

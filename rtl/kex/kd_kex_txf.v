@@ -108,6 +108,8 @@ module kd_kex_txf (
   // unstuffed byte of the frame at the current position
   wire [KD_KEX_LEN_W-1:0] last_pay = cur_len - 1'b1;
   wire [7:0] len_hi = {{(16 - KD_KEX_LEN_W) {1'b0}}, cur_len[KD_KEX_LEN_W-1:8]};
+  // header bytes 4 to 11 are the sequence number, most significant first
+  wire [2:0] seq_byte = 3'd3 - index[2:0];
   reg [7:0] src_byte;
   reg src_ready;
 
@@ -121,7 +123,7 @@ module kd_kex_txf (
           4'd1: src_byte = 8'h00;
           4'd2: src_byte = len_hi;
           4'd3: src_byte = cur_len[7:0];
-          default: src_byte = cur_seq[8*(11-index[3:0])+:8];
+          default: src_byte = cur_seq[{seq_byte, 3'd0}+:8];
         endcase
       end
       PART_PAY: begin
