@@ -44,21 +44,21 @@ module kd_kex_ghash (
     end
   endfunction
 
-  // acc * x^8 + digit * H, with H * x^j formed step by step
+  // acc * x^8 + digit * H, with H * x^j for bit j of the digit
   reg [BLK_W-1:0] ghs_next;
-  reg [BLK_W-1:0] ghs_hkey_pow;
+  reg [BLK_W-1:0] ghs_power;
   integer step;
   always @(*) begin
     ghs_next = ghs_acc;
     for (step = 0; step < DIGIT_W; step = step + 1) begin
       ghs_next = times_x(ghs_next);
     end
-    ghs_hkey_pow = hkey;
+    ghs_power = hkey;
     for (step = 0; step < DIGIT_W; step = step + 1) begin
       if (ghs_operand[DIGIT_W-1-step]) begin
-        ghs_next = ghs_next ^ ghs_hkey_pow;
+        ghs_next = ghs_next ^ ghs_power;
       end
-      ghs_hkey_pow = times_x(ghs_hkey_pow);
+      ghs_power = times_x(ghs_power);
     end
   end
 
