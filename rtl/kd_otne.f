@@ -9,4 +9,5 @@
 -F tcm/tcm.f
 -F tti/tti.f
 -F mgt/mgt.f
+-F kex/kex.f
 top/kd_otne.v

@@ -8,4 +8,5 @@
 -F tcm/tcm_sva.f
 -F tti/tti_sva.f
 -F mgt/mgt_sva.f
+-F kex/kex_sva.f
 top/kd_otne_sva.sv

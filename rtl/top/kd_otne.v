@@ -380,39 +380,42 @@ module kd_otne (
   wire [KD_GCC_W-1:0] gcc_rx_word;
   wire                gcc_rx_gap;
 
-  // the channel stays off until kd_kex is wired in
-  assign kex_reg_rdata     = 32'd0;
-  assign kex_reg_err       = kex_reg_req;
-  assign kex_key_ld_refuse = 1'b1;
-  assign kex_irq           = 1'b0;
-  assign kex_tx_en         = 1'b0;
-  assign kex_rx_en         = 1'b0;
-  assign kex_line_tx_word  = {KD_GCC_W{1'b0}};
-  assign kex_line_tx_valid = 1'b0;
-  wire unused_kex = ^{
-    kex_reg_write,
-    kex_reg_addr,
-    kex_reg_wdata,
-    kex_reg_strb,
-    kex_key_ld_tx,
-    kex_key_ld_rx,
-    kex_key_ld_key,
-    kex_key_ld_seq,
-    kex_zeroize,
-    kex_snap,
-    kex_snap_clear,
-    kex_inj_tag,
-    kex_inj_tx_single,
-    kex_inj_tx_double,
-    kex_inj_rx_single,
-    kex_inj_rx_double,
-    kex_line_tx_take,
-    kex_line_ready,
-    kex_line_tx_underrun,
-    kex_line_rx_valid,
-    kex_line_rx_word,
-    kex_line_rx_gap
-  };
+  // key-exchange channel, wholly in pclk beside kd_mgt
+  kd_kex u_kex (
+      .pclk            (pclk),
+      .presetn         (mg_rst_n),
+      .reg_req         (kex_reg_req),
+      .reg_write       (kex_reg_write),
+      .reg_addr        (kex_reg_addr),
+      .reg_wdata       (kex_reg_wdata),
+      .reg_strb        (kex_reg_strb),
+      .reg_rdata       (kex_reg_rdata),
+      .reg_err         (kex_reg_err),
+      .key_ld_tx       (kex_key_ld_tx),
+      .key_ld_rx       (kex_key_ld_rx),
+      .key_ld_key      (kex_key_ld_key),
+      .key_ld_seq      (kex_key_ld_seq),
+      .key_ld_refuse   (kex_key_ld_refuse),
+      .zeroize         (kex_zeroize),
+      .snap            (kex_snap),
+      .snap_clear      (kex_snap_clear),
+      .inj_tag         (kex_inj_tag),
+      .inj_tx_single   (kex_inj_tx_single),
+      .inj_tx_double   (kex_inj_tx_double),
+      .inj_rx_single   (kex_inj_rx_single),
+      .inj_rx_double   (kex_inj_rx_double),
+      .irq             (kex_irq),
+      .tx_en           (kex_tx_en),
+      .rx_en           (kex_rx_en),
+      .line_tx_word    (kex_line_tx_word),
+      .line_tx_valid   (kex_line_tx_valid),
+      .line_tx_take    (kex_line_tx_take),
+      .line_ready      (kex_line_ready),
+      .line_tx_underrun(kex_line_tx_underrun),
+      .line_rx_valid   (kex_line_rx_valid),
+      .line_rx_word    (kex_line_rx_word),
+      .line_rx_gap     (kex_line_rx_gap)
+  );
 
   // management
   kd_mgt u_mgt (
