@@ -320,9 +320,11 @@ module tb_kex_smoke;
     presetn = 1'b1;
     line_ready = 1'b1;
 
-    // nothing to read yet, no send before a key
+    // slot 0 is the fill slot from the first access, nothing to read yet, no send before a key
+    expect_reg(KD_KEX_SLOTS, 32'h0000_0001);
     reg_rd(KD_KEX_RX_DATA, value, 1);
     reg_wr(KD_KEX_SEND, 32'd4, 1);
+    reg_wr(KD_KEX_CMD, 32'd1 << KD_KEX_CMD_RELEASE, 1);
 
     reg_wr(KD_KEX_TX_ID, 32'h1122_3344);
     reg_wr(KD_KEX_RX_ID, 32'h1122_3344);

@@ -124,6 +124,11 @@ module kd_kex (
   wire [KD_KEX_SEQ_W-1:0] tx_seq;
   wire [KD_KEX_SEQ_W-1:0] rx_floor;
   wire engine_idle;
+  wire engine_busy;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rd_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire on_wire;
 
   kd_kex_regs u_regs (
@@ -160,7 +165,7 @@ module kd_kex (
       .rx_key_valid(rx_key_valid),
       .tx_key_busy (tx_key_busy),
       .rx_key_busy (rx_key_busy),
-      .engine_busy (!engine_idle),
+      .engine_busy (engine_busy),
       .on_wire     (on_wire),
       .line_ready  (line_ready),
       .rd_type     (rd_type),
@@ -299,6 +304,7 @@ module kd_kex (
       .zero_row  (zero_row),
       .inj_single(inj_tx_single),
       .inj_double(inj_tx_double),
+      .inj_clear (zero_start),
       .rd_data   (tx_rd_data),
       .rd_double (tx_rd_double),
       .rd_line   (tx_rd_line),
@@ -331,6 +337,7 @@ module kd_kex (
       .zero_row  (zero_row),
       .inj_single(inj_rx_single),
       .inj_double(inj_rx_double),
+      .inj_clear (zero_start),
       .rd_data   (rx_rd_data),
       .rd_double (rx_rd_double),
       .rd_line   (rx_rd_line),
@@ -345,15 +352,17 @@ module kd_kex (
 
   wire next_valid;
   wire [SW-1:0] next_slot;
-  wire [SW-1:0] wire_slot;
-  wire [7:0] wire_type;
-  wire [KD_KEX_LEN_W-1:0] wire_len;
-  wire [KD_KEX_SEQ_W-1:0] wire_seq;
-  wire [KD_KEX_BLK_W-1:0] wire_tag;
-  wire msg_start;
-  wire msg_sent;
-  wire msg_lost;
+  wire [SW-1:0] cur_slot;
+  wire [7:0] cur_type;
+  wire [KD_KEX_LEN_W-1:0] cur_len;
+  wire [KD_KEX_SEQ_W-1:0] cur_seq;
+  wire [KD_KEX_BLK_W-1:0] cur_tag;
+  wire msg_wire;
   wire msg_ecc;
+  wire msg_lost;
+  wire msg_sent;
+  wire [SW-1:0] close_slot;
+  wire close_lost;
 
   kd_kex_txf u_txf (
       .clk          (pclk),
@@ -363,15 +372,17 @@ module kd_kex (
       .stop         (stop),
       .next_valid   (next_valid),
       .next_slot    (next_slot),
-      .cur_slot     (wire_slot),
-      .cur_type     (wire_type),
-      .cur_len      (wire_len),
-      .cur_seq      (wire_seq),
-      .cur_tag      (wire_tag),
-      .msg_start    (msg_start),
-      .msg_sent     (msg_sent),
-      .msg_lost     (msg_lost),
+      .cur_slot     (cur_slot),
+      .cur_type     (cur_type),
+      .cur_len      (cur_len),
+      .cur_seq      (cur_seq),
+      .cur_tag      (cur_tag),
+      .msg_wire     (msg_wire),
       .msg_ecc      (msg_ecc),
+      .msg_lost     (msg_lost),
+      .msg_sent     (msg_sent),
+      .close_slot   (close_slot),
+      .close_lost   (close_lost),
       .on_wire      (on_wire),
       .mem_req      (txf_mem_req),
       .mem_row      (txf_mem_row),
@@ -396,7 +407,7 @@ module kd_kex (
   wire [KD_KEX_SEQ_W-1:0] hdr_seq;
   wire [KD_KEX_BLK_W-1:0] hdr_tag;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire rxf_in_frame;
+  wire rxf_bytes_left;
   /* verilator lint_on UNUSEDSIGNAL */
   wire rxf_ev_fcs;
   wire rxf_ev_len;
@@ -411,7 +422,7 @@ module kd_kex (
       .rx_en        (rx_en),
       .line_ready   (line_ready),
       .stop         (stop),
-      .kill         (rx_apply),
+      .kill         (rx_apply || zero_start),
       .line_rx_valid(line_rx_valid),
       .line_rx_word (line_rx_word),
       .line_rx_gap  (line_rx_gap),
@@ -427,7 +438,7 @@ module kd_kex (
       .hdr_len      (hdr_len),
       .hdr_seq      (hdr_seq),
       .hdr_tag      (hdr_tag),
-      .in_frame     (rxf_in_frame),
+      .bytes_left   (rxf_bytes_left),
       .mem_req      (rxf_mem_req),
       .mem_row      (rxf_mem_row),
       .mem_wdata    (rxf_mem_wdata),
@@ -453,7 +464,6 @@ module kd_kex (
   wire job_busy;
   wire job_done;
   wire [KD_KEX_RES_W-1:0] job_result;
-  wire ev_tx_sent;
   wire ev_tx_freed;
   wire [2:0] ev_tx_lost;
   wire [1:0] ev_tx_ecc;
@@ -485,15 +495,17 @@ module kd_kex (
       .hkey_done_rx  (hkey_done_rx),
       .next_valid    (next_valid),
       .next_slot     (next_slot),
-      .wire_slot     (wire_slot),
-      .wire_type     (wire_type),
-      .wire_len      (wire_len),
-      .wire_seq      (wire_seq),
-      .wire_tag      (wire_tag),
-      .msg_start     (msg_start),
-      .msg_sent      (msg_sent),
-      .msg_lost      (msg_lost),
+      .cur_slot      (cur_slot),
+      .cur_type      (cur_type),
+      .cur_len       (cur_len),
+      .cur_seq       (cur_seq),
+      .cur_tag       (cur_tag),
+      .msg_wire      (msg_wire),
       .msg_ecc       (msg_ecc),
+      .msg_lost      (msg_lost),
+      .msg_sent      (msg_sent),
+      .close_slot    (close_slot),
+      .close_lost    (close_lost),
       .slot_free     (slot_free),
       .slot_pick     (slot_pick),
       .filter_max    (filter_max),
@@ -518,6 +530,7 @@ module kd_kex (
       .job_result    (job_result),
       .job_out       (job_out),
       .engine_idle   (engine_idle),
+      .engine_busy   (engine_busy),
       .txm_req       (txm_req),
       .txm_row       (txm_row),
       .txm_wdata     (txm_wdata),
@@ -540,9 +553,9 @@ module kd_kex (
       .rd_len        (rd_len),
       .rd_seq        (rd_seq),
       .rd_word       (rd_word),
+      .rd_ready      (rd_ready),
       .tx_states     (tx_states),
       .rx_states     (rx_states),
-      .ev_tx_sent    (ev_tx_sent),
       .ev_tx_freed   (ev_tx_freed),
       .ev_tx_lost    (ev_tx_lost),
       .ev_tx_ecc     (ev_tx_ecc),
@@ -600,7 +613,7 @@ module kd_kex (
 
   wire [INC_W*KD_KEX_CNT_NUM-1:0] inc;
 
-  assign inc[INC_W*KD_KEX_CNT_TX_SENT+:INC_W] = {2'd0, ev_tx_sent};
+  assign inc[INC_W*KD_KEX_CNT_TX_SENT+:INC_W] = {2'd0, msg_sent};
   assign inc[INC_W*KD_KEX_CNT_RX_ACCEPTED+:INC_W] = {2'd0, ev_rx_accepted};
   assign inc[INC_W*KD_KEX_CNT_DROP_FCS+:INC_W] = {2'd0, rxf_ev_fcs};
   assign inc[INC_W*KD_KEX_CNT_DROP_LEN+:INC_W] = {2'd0, rxf_ev_len};

@@ -86,7 +86,8 @@ module kd_kex_keys (
   localparam [KD_KEX_ROW_W-1:0] ROW_LAST = {KD_KEX_ROW_W{1'b1}};
 
   // zeroize
-  assign zero_start = zero_cmd && !zero_busy;
+  // a further zeroize while one runs starts the overwrite again
+  assign zero_start = zero_cmd;
   assign stop = zero_busy || zero_cmd;
 
   always @(posedge clk or negedge rst_n) begin

@@ -30,6 +30,7 @@ module kd_kex_mem (
     // error injection into the next word written
     input  wire        inj_single,
     input  wire        inj_double,
+    input  wire        inj_clear,
     // read result
     output wire [31:0] rd_data,
     output wire        rd_double,
@@ -98,8 +99,8 @@ module kd_kex_mem (
       .code(code_lo)
   );
 
-  // Injection goes to the next write of the framer, deframer, data port or
-  // engine. The zeroize sweep leaves a pending injection for a later write,
+  // Injection goes to the next write of the deframer, data port or engine.
+  // Zeroize drops a pending injection, and its sweep never takes one,
   // because its rows must end with valid check bits.
   reg inj_single_q;
   reg inj_double_q;
@@ -108,6 +109,9 @@ module kd_kex_mem (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      inj_single_q <= 1'b0;
+      inj_double_q <= 1'b0;
+    end else if (inj_clear) begin
       inj_single_q <= 1'b0;
       inj_double_q <= 1'b0;
     end else begin

@@ -11,6 +11,7 @@ module kd_kex_queue (
     pop,
     head_valid,
     head_entry,
+    empty,
     full
 );
 
@@ -25,6 +26,7 @@ module kd_kex_queue (
   input wire pop;
   output wire head_valid;
   output wire [KD_KEX_ENTRY_W-1:0] head_entry;
+  output wire empty;
   output wire full;
 
   localparam DEPTH = KD_KEX_QUEUE;
@@ -54,6 +56,7 @@ module kd_kex_queue (
 
   assign head_valid = (count != {COUNT_W{1'b0}}) && !dead_any;
   assign head_entry = entry[0];
+  assign empty      = (count == {COUNT_W{1'b0}});
   assign full       = (count == DEPTH[COUNT_W-1:0]);
 
   wire                  remove = dead_any || (pop && head_valid);

@@ -111,8 +111,7 @@ module kd_kex_regs (
   output reg irq;
 
   localparam [KD_KEX_WORD_W:0] SLOT_WORDS = KD_KEX_SLOT_ROWS;
-  localparam [15:0] LEN_MAX = KD_KEX_MAX_LEN;
-  localparam STATES_W = KD_KEX_STATE_W * KD_KEX_SLOTS_N;
+  localparam [KD_KEX_LEN_W-1:0] LEN_MAX = KD_KEX_MAX_LEN;
 
   reg [1:0] ctrl_q;
   reg [KD_KEX_AL_W-1:0] alarm_q;
@@ -149,15 +148,16 @@ module kd_kex_regs (
 
   // command checks
   wire strb_ok = (reg_strb == 4'hF);
-  wire cmd_release = (reg_wdata == (32'd1 << KD_KEX_CMD_RELEASE));
-  wire cmd_zeroize = (reg_wdata == (32'd1 << KD_KEX_CMD_ZEROIZE));
-  wire cmd_refused = !(cmd_zeroize || (cmd_release && rd_valid && !zero_busy));
+  // with both bits set, zeroize acts alone
+  wire cmd_zeroize = reg_wdata[KD_KEX_CMD_ZEROIZE];
+  wire cmd_release = reg_wdata[KD_KEX_CMD_RELEASE] && !cmd_zeroize;
+  wire cmd_refused = !(cmd_zeroize || (cmd_release && rd_valid));
 
-  wire [15:0] len_field = reg_wdata[15:0];
-  wire [KD_KEX_WORD_W+2:0] fill_bytes = {fill_words, 2'b00};
-  wire send_refused = !fill_valid || zero_busy || (len_field == 16'd0) || (len_field > LEN_MAX) ||
-      ({7'd0, len_field[KD_KEX_LEN_W-1:0]} > {7'd0, fill_bytes}) || !tx_key_valid ||
-      tx_key_busy || (&tx_seq);
+  wire [KD_KEX_LEN_W-1:0] len_field = reg_wdata[KD_KEX_SEND_LEN+:KD_KEX_LEN_W];
+  wire [KD_KEX_LEN_W-1:0] fill_bytes = {fill_words, 2'b00};
+  wire send_refused = !fill_valid || zero_busy || (len_field == {KD_KEX_LEN_W{1'b0}}) ||
+      (len_field > LEN_MAX) || (len_field > fill_bytes) || !tx_key_valid || tx_key_busy ||
+      (&tx_seq);
   wire data_refused = !fill_valid || zero_busy || (fill_words == SLOT_WORDS);
 
   always @(*) begin
@@ -173,7 +173,7 @@ module kd_kex_regs (
   wire rd_ok = reg_req && !reg_write && !reg_err;
 
   assign send_acc    = wr_ok && sel_send;
-  assign send_len    = len_field[KD_KEX_LEN_W-1:0];
+  assign send_len    = len_field;
   assign send_type   = reg_wdata[KD_KEX_SEND_TYPE+:8];
   assign txd_acc     = wr_ok && sel_tx_data;
   assign rxd_acc     = rd_ok && sel_rx_data;
@@ -202,9 +202,17 @@ module kd_kex_regs (
     fill_valid
   };
   wire [31:0] info_word = {rd_valid, 7'd0, rd_type, 7'd0, rd_len};
-  wire [31:0] slots_word = {
-    {(16 - STATES_W) {1'b0}}, rx_states, {(16 - STATES_W) {1'b0}}, tx_states
-  };
+  // one nibble a slot, transmit slots in the low half
+  reg [31:0] slots_word;
+  integer slot;
+
+  always @(*) begin
+    slots_word = 32'd0;
+    for (slot = 0; slot < KD_KEX_SLOTS_N; slot = slot + 1) begin
+      slots_word[KD_KEX_SLOTS_TX+4*slot+:KD_KEX_STATE_W] = tx_states[KD_KEX_STATE_W*slot+:KD_KEX_STATE_W];
+      slots_word[KD_KEX_SLOTS_RX+4*slot+:KD_KEX_STATE_W] = rx_states[KD_KEX_STATE_W*slot+:KD_KEX_STATE_W];
+    end
+  end
 
   always @(*) begin
     reg_rdata = 32'd0;

@@ -2,7 +2,8 @@
 // cycle, removes the stuffing, captures the header and tag into registers
 // and writes the payload into the slot it got at the frame's first byte,
 // never past the header's length. At the closing flag it checks length,
-// FCS and the early replay filter, in that order, and hands the frame on.
+// FCS, the key and the early replay filter, in that order, and hands the
+// frame on. Every frame with a byte is counted once, at whatever ends it.
 module kd_kex_rxf (
     clk,
     rst_n,
@@ -25,7 +26,7 @@ module kd_kex_rxf (
     hdr_len,
     hdr_seq,
     hdr_tag,
-    in_frame,
+    bytes_left,
     mem_req,
     mem_row,
     mem_wdata,
@@ -62,7 +63,7 @@ module kd_kex_rxf (
   output reg [KD_KEX_LEN_W-1:0] hdr_len;
   output reg [KD_KEX_SEQ_W-1:0] hdr_seq;
   output reg [KD_KEX_BLK_W-1:0] hdr_tag;
-  output wire in_frame;
+  output wire bytes_left;
   // slot RAM writes
   output reg mem_req;
   output reg [KD_KEX_ROW_W-1:0] mem_row;
@@ -88,19 +89,21 @@ module kd_kex_rxf (
   localparam [KD_KEX_LEN_W-1:0] HDR_LAST = KD_KEX_HDR_BYTES - 1;
   localparam [KD_KEX_LEN_W-1:0] TAG_LAST = KD_KEX_TAG_BYTES - 1;
   localparam [KD_KEX_LEN_W-1:0] FCS_LAST = KD_KEX_FCS_BYTES - 1;
-  localparam [KD_KEX_LEN_W-1:0] LEN_MAX = KD_KEX_MAX_LEN;
+  localparam [15:0] LEN_MAX = KD_KEX_MAX_LEN;
 
   wire run = rx_en && line_ready;
-  wire word_in = line_rx_valid && run && !stop;
+  wire word_in = line_rx_valid && run;
 
   // bytes of the last word
   reg [31:0] byte_buf;
   reg [2:0] byte_count;
   wire [7:0] rx_byte = byte_buf[31:24];
 
-  // frame state
+  // frame state. A frame without a slot (overrun) or begun during zeroize
+  // (keyless) runs to its end and is counted there.
   reg [1:0] state;
   reg overrun;
+  reg keyless;
   reg esc;
   reg [2:0] part;
   reg [KD_KEX_LEN_W-1:0] index;
@@ -123,34 +126,33 @@ module kd_kex_rxf (
   wire is_esc = byte_step && !esc && (rx_byte == KD_KEX_ESC);
   wire is_data = byte_step && !is_flag && !is_esc;
   wire framing = (state == ST_FRAME);
+  wire slotted = framing && !overrun && !keyless;
 
   // the length field completes at byte 3
   wire [15:0] len_field = {len_hi, data_byte};
-  wire len_bad = (len_field == 16'd0) || (len_field > {7'd0, LEN_MAX});
+  wire len_bad = (len_field == 16'd0) || (len_field > LEN_MAX);
   wire [KD_KEX_LEN_W-1:0] last_pay = hdr_len - 1'b1;
   wire row_last = (index[1:0] == 2'd3) || (index == last_pay);
   wire [31:0] row_merged = row_buf | ({24'd0, data_byte} << {2'd3 - index[1:0], 3'd0});
 
-  // frame ends
-  wire end_kill = stop || kill;
-  wire end_line = !end_kill && (!run || (word_in && line_rx_gap));
-  wire end_abort = !end_kill && !end_line && is_flag && esc;
-  wire end_close = !end_kill && !end_line && is_flag && !esc;
-  wire start = !end_kill && !end_line && is_data && (state == ST_IDLE);
-  wire hdr_len_byte = is_data && framing && (part == PART_HDR) && (index == 9'd3);
-  wire cut_len = !end_kill && !end_line && hdr_len_byte && len_bad;
-  wire cut_long = !end_kill && !end_line && is_data && framing && (part == PART_END);
+  // ends of a frame; after the last FCS byte any byte but a flag is too long
+  wire end_line = !run || (word_in && line_rx_gap);
+  wire end_abort = is_flag && esc;
+  wire end_close = is_flag && !esc;
+  wire cut_len = is_data && (part == PART_HDR) && (index == 9'd3) && len_bad;
+  wire cut_long = (is_data || is_esc) && (part == PART_END);
+  wire frame_end = framing && (end_line || end_abort || end_close || kill || cut_len || cut_long);
+  wire start = !end_line && is_data && (state == ST_IDLE);
 
-  wire close_good = (part == PART_END) && (fcs == KD_KEX_FCS_GOOD) && (hdr_seq > filter_max) &&
-      key_usable;
+  wire close_good = (part == PART_END) && (fcs == KD_KEX_FCS_GOOD) && key_usable &&
+      (hdr_seq > filter_max);
 
-  assign store_start = start && slot_free;
-  assign close_ok = end_close && framing && !overrun && close_good;
-  assign store_drop = framing && !overrun &&
-      (end_kill || end_line || end_abort || cut_len || cut_long || (end_close && !close_good));
-  assign in_frame = framing;
+  assign store_start = start && slot_free && !stop;
+  assign close_ok = slotted && end_close && !end_line && !kill && close_good;
+  assign store_drop = slotted && frame_end && !close_ok;
+  assign bytes_left = (byte_count != 3'd0);
 
-  // drop counts
+  // drop counts, the first rule that meets the frame
   always @(*) begin
     ev_fcs     = 1'b0;
     ev_len     = 1'b0;
@@ -158,26 +160,23 @@ module kd_kex_rxf (
     ev_abort   = 1'b0;
     ev_overrun = 1'b0;
     ev_key     = 1'b0;
-    if (overrun) begin
-      // counted once, at its end
-      ev_overrun = end_line || ((state != ST_IDLE) && is_flag);
-    end else if (framing) begin
-      if (end_kill) begin
+    if (frame_end) begin
+      if (overrun) begin
+        ev_overrun = 1'b1;
+      end else if (keyless) begin
         ev_key = 1'b1;
       end else if (end_line || end_abort) begin
         ev_abort = 1'b1;
-      end else if (cut_len || cut_long) begin
+      end else if (kill) begin
+        ev_key = 1'b1;
+      end else if (cut_len || cut_long || (part != PART_END)) begin
         ev_len = 1'b1;
-      end else if (end_close) begin
-        if (part != PART_END) begin
-          ev_len = 1'b1;
-        end else if (fcs != KD_KEX_FCS_GOOD) begin
-          ev_fcs = 1'b1;
-        end else if (hdr_seq <= filter_max) begin
-          ev_replay = 1'b1;
-        end else if (!key_usable) begin
-          ev_key = 1'b1;
-        end
+      end else if (fcs != KD_KEX_FCS_GOOD) begin
+        ev_fcs = 1'b1;
+      end else if (!key_usable) begin
+        ev_key = 1'b1;
+      end else if (hdr_seq <= filter_max) begin
+        ev_replay = 1'b1;
       end
     end
   end
@@ -188,6 +187,7 @@ module kd_kex_rxf (
       byte_count <= 3'd0;
       state      <= ST_HUNT;
       overrun    <= 1'b0;
+      keyless    <= 1'b0;
       esc        <= 1'b0;
       part       <= PART_HDR;
       index      <= {KD_KEX_LEN_W{1'b0}};
@@ -209,27 +209,24 @@ module kd_kex_rxf (
       if (word_in && !line_rx_gap) begin
         byte_buf   <= line_rx_word;
         byte_count <= 3'd4;
-      end else if (end_kill || end_line) begin
+      end else if (end_line) begin
         byte_count <= 3'd0;
       end else if (byte_step) begin
         byte_buf   <= {byte_buf[23:0], 8'h00};
         byte_count <= byte_count - 3'd1;
       end
 
-      if (end_kill) begin
-        // a frame without a slot is still counted as an overrun at its end
+      if (end_line) begin
         state <= ST_HUNT;
         esc   <= 1'b0;
-      end else if (end_line) begin
-        state   <= ST_HUNT;
-        overrun <= 1'b0;
-        esc     <= 1'b0;
       end else if (is_flag) begin
         // a closing flag, or the flag of an abort, opens the next frame
-        state   <= ST_IDLE;
-        overrun <= 1'b0;
-        esc     <= 1'b0;
-        fcs     <= KD_KEX_FCS_INIT;
+        state <= ST_IDLE;
+        esc   <= 1'b0;
+        fcs   <= KD_KEX_FCS_INIT;
+      end else if (framing && (kill || cut_len || cut_long)) begin
+        state <= ST_HUNT;
+        esc   <= 1'b0;
       end else if (is_esc) begin
         esc <= (state != ST_HUNT);
       end else if (is_data && (state != ST_HUNT)) begin
@@ -238,13 +235,12 @@ module kd_kex_rxf (
         if (start) begin
           state      <= ST_FRAME;
           overrun    <= !slot_free;
+          keyless    <= slot_free && stop;
           store_slot <= slot_pick;
           part       <= PART_HDR;
           index      <= 9'd1;
           hdr_type   <= data_byte;
           row_buf    <= 32'd0;
-        end else if (cut_len || cut_long) begin
-          state <= ST_HUNT;
         end else begin
           index <= index + 1'b1;
           case (part)
@@ -265,7 +261,7 @@ module kd_kex_rxf (
             end
             PART_PAY: begin
               if (row_last) begin
-                mem_req   <= !overrun;
+                mem_req   <= slotted && !kill;
                 mem_row   <= {store_slot, index[KD_KEX_WORD_W+1:2]};
                 mem_wdata <= row_merged;
                 row_buf   <= 32'd0;

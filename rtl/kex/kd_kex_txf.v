@@ -1,8 +1,11 @@
 // Transmit framer. It takes the oldest ready message, builds its frame from
-// the slot's header and tag registers and the slot's rows, stuffs it into
-// one byte a cycle and packs the bytes into line words. Flags fill the line
-// when there is nothing to send. A line stop or zeroize in mid-message ends
-// the message with an abort, and so does a double error read from the slot.
+// the slot's header and tag registers and the slot's rows, stuffs it one
+// byte a cycle and packs the bytes into line words. Flags fill the line when
+// there is nothing to send. A message is on the wire from the first word
+// built with its bytes until the crossing takes the word with its closing
+// flag. A line stop loses the message on the wire, and the first word after
+// the restart then opens with an abort. Zeroize and a double error read
+// from the slot end the message with an abort at once.
 module kd_kex_txf (
     clk,
     rst_n,
@@ -16,10 +19,12 @@ module kd_kex_txf (
     cur_len,
     cur_seq,
     cur_tag,
-    msg_start,
-    msg_sent,
-    msg_lost,
+    msg_wire,
     msg_ecc,
+    msg_lost,
+    msg_sent,
+    close_slot,
+    close_lost,
     on_wire,
     mem_req,
     mem_row,
@@ -39,20 +44,22 @@ module kd_kex_txf (
   input wire tx_en;
   input wire line_ready;
   input wire stop;
-  // next message, its slot state READY
+  // oldest message in READY
   input wire next_valid;
   input wire [KD_KEX_SLOT_W-1:0] next_slot;
-  // registers of the slot on the wire
+  // registers of the slot being framed
   output reg [KD_KEX_SLOT_W-1:0] cur_slot;
   input wire [7:0] cur_type;
   input wire [KD_KEX_LEN_W-1:0] cur_len;
   input wire [KD_KEX_SEQ_W-1:0] cur_seq;
   input wire [KD_KEX_BLK_W-1:0] cur_tag;
   // slot events
-  output wire msg_start;
-  output wire msg_sent;
-  output wire msg_lost;
+  output wire msg_wire;
   output wire msg_ecc;
+  output wire msg_lost;
+  output wire msg_sent;
+  output reg [KD_KEX_SLOT_W-1:0] close_slot;
+  output wire close_lost;
   output wire on_wire;
   // slot RAM
   output wire mem_req;
@@ -77,12 +84,17 @@ module kd_kex_txf (
 
   wire run = tx_en && line_ready;
 
-  // frame position
+  // message being framed, and whether a word of it was built
   reg active;
+  reg cur_wire;
   reg closing;
   reg [1:0] part;
   reg [KD_KEX_LEN_W-1:0] index;
   reg [31:0] fcs;
+
+  // closing flag of the last message, in the assembly or the output word
+  reg close_asm;
+  reg close_out;
 
   // stuffing and line state
   reg esc_pend;
@@ -95,11 +107,10 @@ module kd_kex_txf (
   reg row_wait;
   reg [31:0] row_data;
 
-  // word assembly, message bytes in it or in the output word
+  // word assembly, with a byte of the current message in it
   reg [31:0] asm_word;
   reg [2:0] asm_count;
-  reg asm_msg;
-  reg out_msg;
+  reg asm_cur;
 
   wire asm_room = (asm_count != 3'd4);
   wire out_free = !line_tx_valid || line_tx_take;
@@ -146,23 +157,31 @@ module kd_kex_txf (
       .fcs_out(fcs_next)
   );
 
-  // A double error in the row about to be used ends the message at once.
-  wire ecc_hit = active && mem_rvalid && mem_rdouble;
-  wire stop_hit = active && stop;
-  wire run_fall = !run && (active || closing || esc_pend || (abort_step != ABORT_NONE) ||
-      asm_msg || out_msg);
+  // ends of a message
+  wire taken_close = line_tx_take && close_out;
+  wire run_fall = !run && (active || close_asm || close_out || (abort_step != ABORT_NONE));
+  wire cut_cur = run_fall && active && cur_wire;
+  wire cut_close = run_fall && (close_asm || (close_out && !line_tx_take));
+  wire ecc_hit = run && !stop && active && mem_rvalid && mem_rdouble;
+  wire stop_hit = run && stop && (active || close_asm);
+
+  assign msg_sent   = taken_close;
+  assign msg_lost   = cut_cur;
+  assign close_lost = cut_close;
+  assign msg_ecc    = ecc_hit;
+  assign on_wire    = active && cur_wire;
 
   // one byte a cycle into the word assembly
   reg emit;
   reg [7:0] emit_byte;
-  reg emit_msg;
+  reg emit_cur;
   reg step_src;
   reg start_now;
 
   always @(*) begin
     emit      = 1'b0;
     emit_byte = KD_KEX_FLAG;
-    emit_msg  = 1'b1;
+    emit_cur  = 1'b0;
     step_src  = 1'b0;
     start_now = 1'b0;
     if (run && asm_room && !ecc_hit && !stop_hit) begin
@@ -174,43 +193,46 @@ module kd_kex_txf (
       end else if (esc_pend) begin
         emit      = 1'b1;
         emit_byte = esc_byte;
+        emit_cur  = 1'b1;
       end else if (closing) begin
-        emit = 1'b1;
+        emit     = 1'b1;
+        emit_cur = 1'b1;
       end else if (active) begin
         if (src_ready) begin
           emit      = 1'b1;
           emit_byte = src_special ? KD_KEX_ESC : src_byte;
+          emit_cur  = 1'b1;
           step_src  = 1'b1;
         end
       end else if (next_valid && last_flag && !stop) begin
         start_now = 1'b1;
       end else begin
-        emit     = 1'b1;
-        emit_msg = 1'b0;
+        emit = 1'b1;
       end
     end
   end
 
-  assign msg_start = start_now;
-  assign msg_sent  = emit && closing && !esc_pend && (abort_step == ABORT_NONE);
-  assign msg_lost  = run_fall && active;
-  assign msg_ecc   = ecc_hit && !stop;
-  assign on_wire   = active;
+  // the first word with a byte of the message puts it on the wire
+  assign msg_wire = run && !stop && asm_move && asm_cur && active && !cur_wire;
 
-  // payload rows, one read ahead of nothing: a row is read when its first byte is due
-  assign mem_req   = run && active && (part == PART_PAY) && !row_valid && !row_wait && !stop;
-  assign mem_row   = {cur_slot, index[KD_KEX_WORD_W+1:2]};
+  // payload rows: a row is read when its first byte is due
+  assign mem_req  = run && active && (part == PART_PAY) && !row_valid && !row_wait && !stop;
+  assign mem_row  = {cur_slot, index[KD_KEX_WORD_W+1:2]};
 
   wire row_used = step_src && (part == PART_PAY) && ((index[1:0] == 2'd3) || (index == last_pay));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active     <= 1'b0;
+      cur_wire   <= 1'b0;
       closing    <= 1'b0;
       part       <= PART_HDR;
       index      <= {KD_KEX_LEN_W{1'b0}};
       fcs        <= KD_KEX_FCS_INIT;
       cur_slot   <= {KD_KEX_SLOT_W{1'b0}};
+      close_slot <= {KD_KEX_SLOT_W{1'b0}};
+      close_asm  <= 1'b0;
+      close_out  <= 1'b0;
       esc_pend   <= 1'b0;
       esc_byte   <= 8'h00;
       abort_step <= ABORT_NONE;
@@ -218,22 +240,36 @@ module kd_kex_txf (
       row_valid  <= 1'b0;
       row_wait   <= 1'b0;
       row_data   <= 32'd0;
-    end else if (run_fall) begin
-      // the words given are lost, so the far end hears an abort first
-      active     <= 1'b0;
-      closing    <= 1'b0;
-      esc_pend   <= 1'b0;
-      abort_step <= ABORT_ESC;
-      last_flag  <= 1'b0;
-      row_valid  <= 1'b0;
-      row_wait   <= 1'b0;
     end else if (!run) begin
+      // A message not yet on the wire stays READY and starts again later.
+      // The far end hears an abort first if a message was cut.
+      active    <= 1'b0;
+      cur_wire  <= 1'b0;
+      closing   <= 1'b0;
+      close_asm <= 1'b0;
+      close_out <= 1'b0;
+      esc_pend  <= 1'b0;
       last_flag <= 1'b0;
       row_valid <= 1'b0;
       row_wait  <= 1'b0;
-    end else if (ecc_hit || stop_hit) begin
+      if (cut_cur || cut_close) begin
+        abort_step <= ABORT_ESC;
+      end
+    end else if (stop_hit) begin
+      // the assembly is dropped, so the abort follows the last word given
+      active     <= 1'b0;
+      cur_wire   <= 1'b0;
+      closing    <= 1'b0;
+      close_asm  <= 1'b0;
+      close_out  <= 1'b0;
+      esc_pend   <= 1'b0;
+      abort_step <= ABORT_ESC;
+      row_valid  <= 1'b0;
+      row_wait   <= 1'b0;
+    end else if (ecc_hit) begin
       // a 0x7D already sent turns the abort's own 0x7D into that one
       active     <= 1'b0;
+      cur_wire   <= 1'b0;
       closing    <= 1'b0;
       esc_pend   <= 1'b0;
       abort_step <= esc_pend ? ABORT_FLAG : ABORT_ESC;
@@ -248,10 +284,25 @@ module kd_kex_txf (
 
       if (start_now) begin
         active   <= 1'b1;
+        cur_wire <= 1'b0;
         cur_slot <= next_slot;
         part     <= PART_HDR;
         index    <= {KD_KEX_LEN_W{1'b0}};
         fcs      <= KD_KEX_FCS_INIT;
+      end
+
+      if (msg_wire) begin
+        cur_wire <= 1'b1;
+      end
+
+      // closing flag: into the output word, then taken
+      if (stop) begin
+        close_out <= 1'b0;
+      end else if (asm_move) begin
+        close_out <= close_asm;
+        close_asm <= 1'b0;
+      end else if (line_tx_take) begin
+        close_out <= 1'b0;
       end
 
       if (emit) begin
@@ -263,8 +314,11 @@ module kd_kex_txf (
         end else if (esc_pend) begin
           esc_pend <= 1'b0;
         end else if (closing) begin
-          closing <= 1'b0;
-          active  <= 1'b0;
+          closing    <= 1'b0;
+          active     <= 1'b0;
+          cur_wire   <= 1'b0;
+          close_asm  <= 1'b1;
+          close_slot <= cur_slot;
         end
       end
 
@@ -320,32 +374,28 @@ module kd_kex_txf (
     if (!rst_n) begin
       asm_word      <= 32'd0;
       asm_count     <= 3'd0;
-      asm_msg       <= 1'b0;
-      out_msg       <= 1'b0;
+      asm_cur       <= 1'b0;
       line_tx_word  <= KD_KEX_IDLE_WORD;
       line_tx_valid <= 1'b0;
     end else if (!run) begin
       asm_count     <= 3'd0;
-      asm_msg       <= 1'b0;
-      out_msg       <= 1'b0;
+      asm_cur       <= 1'b0;
       line_tx_valid <= 1'b0;
     end else begin
       if (asm_move) begin
         line_tx_word  <= asm_word;
         line_tx_valid <= 1'b1;
-        out_msg       <= asm_msg;
-        asm_count     <= 3'd0;
-        asm_msg       <= 1'b0;
-      end else begin
-        if (line_tx_take) begin
-          line_tx_valid <= 1'b0;
-          out_msg       <= 1'b0;
-        end
-        if (emit) begin
-          asm_word  <= {asm_word[23:0], emit_byte};
-          asm_count <= asm_count + 3'd1;
-          asm_msg   <= asm_msg || emit_msg;
-        end
+      end else if (line_tx_take) begin
+        line_tx_valid <= 1'b0;
+      end
+
+      if (stop_hit || asm_move) begin
+        asm_count <= 3'd0;
+        asm_cur   <= 1'b0;
+      end else if (emit) begin
+        asm_word  <= {asm_word[23:0], emit_byte};
+        asm_count <= asm_count + 3'd1;
+        asm_cur   <= asm_cur || emit_cur;
       end
     end
   end
