@@ -52,7 +52,8 @@ module kd_kex_sva (
     line_ready,
     line_tx_word,
     line_tx_valid,
-    line_tx_take
+    line_tx_take,
+    on_wire
 );
 
   `include "kd_kex.vh"
@@ -116,6 +117,7 @@ module kd_kex_sva (
   input logic [31:0] line_tx_word;
   input logic line_tx_valid;
   input logic line_tx_take;
+  input logic on_wire;
 
   // disable iff reads the reset through this wire, so lint sees no synchronous use of it
   wire in_reset = !rst_n;
@@ -229,6 +231,21 @@ module kd_kex_sva (
   assert property (@(posedge clk) disable iff (in_reset) rxd_acc |-> rd_ready)
   else $error("data port read before its prefetch arrived");
 
+  // the status bit of the framer agrees with the slot states
+  wire any_wire = (state_of(
+      tx_states, 2'd0
+  ) == KD_KEX_TX_WIRE) || (state_of(
+      tx_states, 2'd1
+  ) == KD_KEX_TX_WIRE) || (state_of(
+      tx_states, 2'd2
+  ) == KD_KEX_TX_WIRE) || (state_of(
+      tx_states, 2'd3
+  ) == KD_KEX_TX_WIRE);
+
+  a_on_wire_state :
+  assert property (@(posedge clk) disable iff (in_reset) !stop |-> on_wire == any_wire)
+  else $error("TX_ON_WIRE disagrees with the slot states");
+
   // engine
   a_job_start_idle :
   assert property (@(posedge clk) disable iff (in_reset) job_start |-> !job_busy)
@@ -301,5 +318,6 @@ bind kd_kex kd_kex_sva u_kd_kex_sva (
     .line_ready   (line_ready),
     .line_tx_word (line_tx_word),
     .line_tx_valid(line_tx_valid),
-    .line_tx_take (line_tx_take)
+    .line_tx_take (line_tx_take),
+    .on_wire      (on_wire)
 );

@@ -169,7 +169,7 @@ module kd_kex_txf (
   assign msg_lost   = cut_cur;
   assign close_lost = cut_close;
   assign msg_ecc    = ecc_hit;
-  assign on_wire    = active && cur_wire;
+  assign on_wire    = (active && cur_wire) || close_asm || close_out;
 
   // one byte a cycle into the word assembly
   reg emit;
