@@ -81,7 +81,6 @@ module kd_kex (
   localparam INC_W = KD_KEX_INC_W;
   localparam STATES_W = KD_KEX_STATE_W * KD_KEX_SLOTS_N;
 
-  // ---------------------------------------------------------------------
   // registers
 
   wire [KD_KEX_ID_W-1:0] tx_id;
@@ -182,7 +181,6 @@ module kd_kex (
       .irq         (irq)
   );
 
-  // ---------------------------------------------------------------------
   // keys, sequence numbers and zeroize
 
   wire tx_load;
@@ -237,7 +235,6 @@ module kd_kex (
       .rx_floor     (rx_floor)
   );
 
-  // ---------------------------------------------------------------------
   // slot RAMs
 
   wire txf_mem_req;
@@ -347,7 +344,6 @@ module kd_kex (
       .ev_uncorr (rx_ev_uncorr)
   );
 
-  // ---------------------------------------------------------------------
   // framer and deframer
 
   wire next_valid;
@@ -450,7 +446,6 @@ module kd_kex (
       .ev_key       (rxf_ev_key)
   );
 
-  // ---------------------------------------------------------------------
   // slots, data ports and job dispatch
 
   wire job_start;
@@ -566,7 +561,6 @@ module kd_kex (
       .ev_rx_key     (ev_rx_key)
   );
 
-  // ---------------------------------------------------------------------
   // engine
 
   wire [31:0] eng_mem_rdata = tx_rd_eng ? tx_rd_data : rx_rd_data;
@@ -608,7 +602,6 @@ module kd_kex (
       .mem_rdouble(eng_mem_rdouble)
   );
 
-  // ---------------------------------------------------------------------
   // counters and alarms
 
   wire [INC_W*KD_KEX_CNT_NUM-1:0] inc;

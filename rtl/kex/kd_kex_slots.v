@@ -200,7 +200,6 @@ module kd_kex_slots (
   localparam SLOTS = KD_KEX_SLOTS_N;
   localparam SW = KD_KEX_SLOT_W;
 
-  // ---------------------------------------------------------------------
   // slot registers
 
   reg [KD_KEX_STATE_W-1:0] tx_state[0:SLOTS-1];
@@ -258,7 +257,6 @@ module kd_kex_slots (
   assign slot_pick    = lowest(rx_free[2:0]);
   assign slot_free    = |rx_free;
 
-  // ---------------------------------------------------------------------
   // running job and its result
 
   reg run_valid;
@@ -279,7 +277,6 @@ module kd_kex_slots (
   assign hkey_done_tx = done_hkey && !done_dir;
   assign hkey_done_rx = done_hkey && done_dir;
 
-  // ---------------------------------------------------------------------
   // transmit order and the fill slot
 
   reg [SW-1:0] tx_order[0:SLOTS-1];
@@ -303,7 +300,6 @@ module kd_kex_slots (
   wire fill_need = !fill_valid || send_acc;
   wire fill_take = fill_need && |tx_free_now;
 
-  // ---------------------------------------------------------------------
   // receive order: the head is the oldest READY slot, including one whose
   // job passes in this cycle while the order is empty
 
@@ -314,7 +310,6 @@ module kd_kex_slots (
   wire head_valid = rx_order_any || rx_job_ok;
   wire [SW-1:0] head_slot = rx_order_any ? rx_order[0] : done_slot;
 
-  // ---------------------------------------------------------------------
   // data ports
 
   wire take;
@@ -360,13 +355,11 @@ module kd_kex_slots (
   assign rd_len  = rd_valid ? rd_len_all : {KD_KEX_LEN_W{1'b0}};
   assign rd_seq  = rd_valid ? rx_seq_q[rd_slot] : {KD_KEX_SEQ_W{1'b0}};
 
-  // ---------------------------------------------------------------------
   // job requests and dispatch
 
-  // A send, a closing frame and a transmit load can meet in one cycle. Each
-  // waits in its own pending bit and one enters the queue a cycle, so every
-  // request enters within three cycles. The hash-key job of a receive load
-  // does not queue: it runs next.
+  // A send or a transmit load can meet a closing frame in one cycle. Each
+  // request waits in its own pending bit and one enters the queue a cycle.
+  // The hash-key job of a receive load does not queue: it runs next.
   reg pend_hkey_tx;
   reg pend_hkey_rx;
   reg pend_tx;
@@ -470,7 +463,6 @@ module kd_kex_slots (
     end
   end
 
-  // ---------------------------------------------------------------------
   // slot state changes
 
   reg inj_tag_pend;
@@ -567,7 +559,6 @@ module kd_kex_slots (
     end
   end
 
-  // ---------------------------------------------------------------------
   // ready orders and the early replay filter
 
   // Receive jobs queue in rising sequence order, because the filter passes
@@ -625,7 +616,6 @@ module kd_kex_slots (
     end
   end
 
-  // ---------------------------------------------------------------------
   // events
 
   // a closing word taken in the cycle of a zeroize counts as sent
