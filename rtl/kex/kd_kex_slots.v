@@ -369,7 +369,8 @@ module kd_kex_slots (
 
   wire push_hkey_tx = pend_hkey_tx;
   wire push_tx = !pend_hkey_tx && pend_tx;
-  wire push_rx = !pend_hkey_tx && !pend_tx && pend_rx;
+  // a receive job waiting here when a receive load is installed is dropped, not queued
+  wire push_rx = !pend_hkey_tx && !pend_tx && pend_rx && !rx_apply;
   wire push = push_hkey_tx || push_tx || push_rx;
   reg [KD_KEX_ENTRY_W-1:0] push_entry;
 

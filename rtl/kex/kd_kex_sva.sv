@@ -48,6 +48,8 @@ module kd_kex_sva (
     key_ld_refuse,
     job_start,
     job_busy,
+    job_kind,
+    job_slot,
     tx_en,
     line_ready,
     line_tx_word,
@@ -111,6 +113,8 @@ module kd_kex_sva (
   // engine
   input logic job_start;
   input logic job_busy;
+  input logic [KD_KEX_JOB_W-1:0] job_kind;
+  input logic [KD_KEX_SLOT_W-1:0] job_slot;
   // line
   input logic tx_en;
   input logic line_ready;
@@ -247,6 +251,15 @@ module kd_kex_sva (
   else $error("TX_ON_WIRE disagrees with the slot states");
 
   // engine
+  a_job_slot_queued :
+  assert property (@(posedge clk) disable iff (in_reset) job_start && (job_kind != KD_KEX_JOB_HKEY) |->
+      (job_kind == KD_KEX_JOB_TX) ? (state_of(
+      tx_states, job_slot
+  ) == KD_KEX_TX_QUEUED) : (state_of(
+      rx_states, job_slot
+  ) == KD_KEX_RX_QUEUED))
+  else $error("job started on slot %0d, which is not QUEUED", $sampled(job_slot));
+
   a_job_start_idle :
   assert property (@(posedge clk) disable iff (in_reset) job_start |-> !job_busy)
   else $error("job started while the engine is busy");
@@ -314,6 +327,8 @@ bind kd_kex kd_kex_sva u_kd_kex_sva (
     .key_ld_refuse(key_ld_refuse),
     .job_start    (job_start),
     .job_busy     (job_busy),
+    .job_kind     (job_kind),
+    .job_slot     (job_slot),
     .tx_en        (tx_en),
     .line_ready   (line_ready),
     .line_tx_word (line_tx_word),
