@@ -56,6 +56,9 @@ endif
 ifeq ($(UNIT),kd_fdec)
 export CORE_UTILIZATION = 35
 endif
+ifeq ($(UNIT),kd_kex)
+export CORE_UTILIZATION = 35
+endif
 ifeq ($(UNIT),kd_ohp)
 export CORE_UTILIZATION = 30
 endif

@@ -19,7 +19,10 @@ proc ports_except {ports others} {
 }
 
 # clocks
-create_clock -name clk -period $clk_period [get_ports clk]
+set has_clk [llength [get_ports -quiet clk]]
+if {$has_clk} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+}
 
 set apb_ports [get_ports -quiet {pclk presetn psel penable pwrite paddr* pwdata* pstrb* pprot* prdata* pready pslverr irq}]
 set has_pclk [llength [get_ports -quiet pclk]]
@@ -38,18 +41,25 @@ set_load 2.0 [all_outputs]
 set clk_inputs [ports_except $data_inputs $apb_ports]
 set clk_outputs [ports_except [all_outputs] $apb_ports]
 
-set_input_delay -clock clk -max 470 $clk_inputs
-set_input_delay -clock clk -min 50 $clk_inputs
-set_output_delay -clock clk -max 470 $clk_outputs
-set_output_delay -clock clk -min -50 $clk_outputs
+if {$has_clk} {
+  set_input_delay -clock clk -max 470 $clk_inputs
+  set_input_delay -clock clk -min 50 $clk_inputs
+  set_output_delay -clock clk -max 470 $clk_outputs
+  set_output_delay -clock clk -min -50 $clk_outputs
+}
 
 set reset_ports [get_ports -quiet {rst_n presetn}]
 
 # APB ports, presetn included
 if {$has_pclk} {
   set pclk_inputs [ports_except [all_inputs] [get_ports -quiet {clk pclk prdata* pready pslverr irq}]]
-  set pclk_inputs [ports_except $pclk_inputs $clk_inputs]
-  set pclk_outputs [get_ports -quiet {prdata* pready pslverr irq}]
+  # A unit wholly in pclk (kd_kex) takes the APB budgets on every port.
+  if {$has_clk} {
+    set pclk_inputs [ports_except $pclk_inputs $clk_inputs]
+    set pclk_outputs [get_ports -quiet {prdata* pready pslverr irq}]
+  } else {
+    set pclk_outputs [all_outputs]
+  }
 
   set_input_delay -clock pclk -max 3000 $pclk_inputs
   set_input_delay -clock pclk -min 200 $pclk_inputs
@@ -65,7 +75,7 @@ if {[info exists resets_untimed]} {
 }
 
 # Clock crossings, all inside kd_mgt, as in the block's own constraints
-if {$has_pclk} {
+if {$has_pclk && $has_clk} {
   # first flop of every two-flop synchronizer
   set_false_path -to [get_pins -quiet *meta_q*/D]
 
