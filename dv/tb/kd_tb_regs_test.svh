@@ -57,13 +57,32 @@
   localparam logic [11:0] REG_CNT_TTI_ECC_CORR = 12'h330;
   localparam logic [11:0] REG_TCM_CNT_LAST = 12'h334;
   localparam logic [11:0] REG_TCM_SPACE_LAST = 12'h33C;
-  // the channel window, reserved until its registers are in the map
   localparam logic [11:0] REG_CHANNEL_FIRST = 12'h400;
+  localparam logic [11:0] REG_KEX_CTRL = 12'h400;
+  localparam logic [11:0] REG_KEX_TX_ID = 12'h404;
+  localparam logic [11:0] REG_KEX_RX_ID = 12'h408;
+  localparam logic [11:0] REG_KEX_CMD = 12'h40C;
+  localparam logic [11:0] REG_KEX_SEND = 12'h410;
+  localparam logic [11:0] REG_KEX_TX_DATA = 12'h414;
+  localparam logic [11:0] REG_KEX_RX_DATA = 12'h418;
+  localparam logic [11:0] REG_KEX_STATUS = 12'h41C;
+  localparam logic [11:0] REG_KEX_RX_INFO = 12'h420;
+  localparam logic [11:0] REG_KEX_RX_SEQ_LO = 12'h424;
+  localparam logic [11:0] REG_KEX_RX_SEQ_HI = 12'h428;
+  localparam logic [11:0] REG_KEX_TX_SEQ_LO = 12'h42C;
+  localparam logic [11:0] REG_KEX_TX_SEQ_HI = 12'h430;
+  localparam logic [11:0] REG_KEX_RX_FLOOR_LO = 12'h434;
+  localparam logic [11:0] REG_KEX_RX_FLOOR_HI = 12'h438;
+  localparam logic [11:0] REG_KEX_SLOTS = 12'h43C;
+  localparam logic [11:0] REG_KEX_ALARM = 12'h440;
+  localparam logic [11:0] REG_KEX_IRQ_EN = 12'h444;
+  localparam logic [11:0] REG_KEX_CNT_FIRST = 12'h480;
+  localparam logic [11:0] REG_KEX_CNT_REFUSED = 12'h4BC;
   localparam logic [11:0] REG_CHANNEL_LAST = 12'h4FC;
 
   // reset values and implemented bits
   localparam logic [31:0] RESET_ID = 32'h4B44_4F54;
-  localparam logic [31:0] RESET_VERSION = 32'h0001_0001;
+  localparam logic [31:0] RESET_VERSION = 32'h0001_0002;
   localparam logic [31:0] RESET_CTRL = 32'h0000_0004;
   localparam logic [31:0] RESET_THR = 32'h0A08_0A08;
   localparam logic [31:0] RESET_MISMATCH_LIMIT = 32'h0000_0003;
@@ -76,6 +95,8 @@
   localparam logic [31:0] MASK_TTI_WDATA = 32'h0000_00FF;
   localparam logic [31:0] MASK_TTI_ALARM = 32'h0000_03FF;
   localparam logic [31:0] MASK_TCM_ALARM = 32'h0000_0DFF;
+  localparam logic [31:0] MASK_KEX_CTRL = 32'h0000_0003;
+  localparam logic [31:0] MASK_KEX_IRQ_EN = 32'h0000_7FFF;
 
   // STATUS
   localparam logic [31:0] STAT_LANE_ALIGN = 32'h1 << 0;
@@ -115,12 +136,35 @@
   localparam logic [31:0] INJ_STX_SINGLE = 32'h1 << 7;
   localparam logic [31:0] INJ_STX_DOUBLE = 32'h1 << 8;
   localparam logic [31:0] INJ_TTI_SINGLE = 32'h1 << 11;
+  localparam int INJ_KEX_FIRST = 19;
+  localparam int INJ_KEX_LAST = 23;
+  localparam logic [31:0] INJ_KEX_ALL = 32'h00F8_0000;
   localparam logic [31:0] COMMAND_TTI_WRITE = 32'h10;
   localparam logic [31:0] COMMAND_TTI_READ = 32'h20;
   localparam logic [31:0] COMMAND_TTI_VALIDATE = 32'h40;
   localparam logic [31:0] COMMAND_TTI_INVALIDATE = 32'h80;
   localparam logic [31:0] COMMAND_DM_START = 32'h400;
   localparam int COMMAND_DM_LEVEL = 12;
+  localparam logic [31:0] COMMAND_KEY_CHAN = 32'h800;
+  localparam logic [31:0] COMMAND_CHAN_TX_LOAD = COMMAND_KEY_LOAD | COMMAND_KEY_CHAN;
+  localparam logic [31:0] COMMAND_CHAN_RX_LOAD = COMMAND_CHAN_TX_LOAD | (1 << COMMAND_KEY_DIR);
+
+  // KEX_STATUS, KEX_CMD, KEX_ALARM
+  localparam logic [31:0] KEX_FILL = 32'h1 << 0;
+  localparam logic [31:0] KEX_TX_KEY_VALID = 32'h1 << 13;
+  localparam logic [31:0] KEX_RX_KEY_VALID = 32'h1 << 14;
+  localparam logic [31:0] KEX_TX_KEY_BUSY = 32'h1 << 15;
+  localparam logic [31:0] KEX_RX_KEY_BUSY = 32'h1 << 16;
+  localparam logic [31:0] KEX_ZEROIZE_BUSY = 32'h1 << 17;
+  localparam logic [31:0] KEX_ENGINE_BUSY = 32'h1 << 18;
+  localparam logic [31:0] KEX_LINE_READY = 32'h1 << 20;
+  localparam logic [31:0] KEX_KEYS = KEX_TX_KEY_VALID | KEX_RX_KEY_VALID | KEX_TX_KEY_BUSY |
+      KEX_RX_KEY_BUSY | KEX_ZEROIZE_BUSY | KEX_ENGINE_BUSY;
+  localparam logic [31:0] KEX_STATUS_IDLE = KEX_LINE_READY | KEX_FILL;
+  localparam logic [31:0] KEX_SLOTS_IDLE = 32'h0000_0001;
+  localparam logic [31:0] KEX_RELEASE = 32'h1;
+  localparam logic [31:0] KEX_ZEROIZE = 32'h2;
+  localparam logic [31:0] KEX_ALARM_REFUSED = 32'h1 << 13;
 
   // TTI_ADDR and TTI_ALARM fields
   localparam int TTI_ADDR_LAYER = 8;
@@ -160,6 +204,16 @@
     if (addr == REG_TTI_IRQ_EN || addr == REG_TCM_IRQ_EN) return REG_RW;
     if (addr >= REG_TCM_ALARM1 && addr <= REG_TCM_ALARM6) return REG_W1C;
     if (addr >= REG_TCM_CNT_FIRST && addr <= REG_TCM_CNT_LAST) return REG_BANK;
+
+    // The channel counters read at any time, so they are plain RO words here
+    case (addr)
+      REG_KEX_CTRL, REG_KEX_TX_ID, REG_KEX_RX_ID, REG_KEX_IRQ_EN: return REG_RW;
+      REG_KEX_CMD, REG_KEX_SEND, REG_KEX_TX_DATA: return REG_WO;
+      REG_KEX_ALARM: return REG_W1C;
+      default: ;
+    endcase
+    if (addr >= REG_KEX_RX_DATA && addr <= REG_KEX_SLOTS) return REG_RO;
+    if (addr >= REG_KEX_CNT_FIRST && addr <= REG_KEX_CNT_REFUSED) return REG_RO;
     return REG_NONE;
   endfunction
 
@@ -182,6 +236,8 @@
       REG_TTI_WDATA: return MASK_TTI_WDATA;
       REG_TTI_IRQ_EN: return MASK_TTI_ALARM;
       REG_TCM_IRQ_EN: return MASK_TCM_ALARM;
+      REG_KEX_CTRL: return MASK_KEX_CTRL;
+      REG_KEX_IRQ_EN: return MASK_KEX_IRQ_EN;
       default: ;
     endcase
     if (addr >= REG_TCM_CTRL1 && addr <= REG_TCM_CTRL6) return MASK_TCM_CTRL;
@@ -224,6 +280,17 @@
       REG_TTI_IRQ_EN,
       REG_TCM_IRQ_EN
   };
+
+  // the RW registers of the channel, all with reset value zero
+  localparam logic [11:0] KEX_RW_REGS[4] = '{
+      REG_KEX_CTRL, REG_KEX_TX_ID, REG_KEX_RX_ID, REG_KEX_IRQ_EN
+  };
+
+  // a read refused with no message or traffic: nothing mapped, write-only, or the empty data port
+  function automatic bit read_refused_idle(input logic [11:0] addr);
+    int kind = reg_kind(addr);
+    return kind == REG_NONE || kind == REG_WO || addr == REG_KEX_RX_DATA;
+  endfunction
 
   // RX_MODE 1 and 2 start a monitor or sink on a line with no input, whose level alarms the later
   // checks of ALARM would see, so a pattern for TCM_CTRLk keeps bits 2:1 equal.
@@ -536,6 +603,7 @@
     for (int k = 0; k < 8; k++) expect_read_refused(is_a, REG_KEY0 + 4 * k, what);
     expect_bank(is_a, '{0, 0}, '{0, 0}, what);
     expect_tcm_space_zero(is_a, 1, what);
+    expect_channel_reset(is_a, what);
   endtask
 
   // Every mapped register of the TCM and trail trace space at zero, its reset value with the
@@ -622,10 +690,11 @@
     for (int a = 0; a < 4096; a += 4) begin
       kind = reg_kind(a);
       apb_raw(is_a, 0, a, 32'h0, 4'h0, 3'b000, value, err);
-      if (kind == REG_NONE || kind == REG_WO)
+      if (read_refused_idle(a))
         regs_check(err && value == 0, $sformatf(
                    "%s: read of %s address %03h gives %08h pslverr %0d", side(is_a),
-                   kind == REG_NONE ? "unmapped" : "write-only", a, value, err));
+                   kind == REG_NONE ? "unmapped" : kind == REG_WO ? "write-only" : "empty data port",
+                   a, value, err));
       else regs_check(!err, $sformatf("%s: read of %03h refused", side(is_a), a));
     end
     for (int a = 0; a < 4096; a += 4) begin
@@ -643,6 +712,7 @@
     expect_read(is_a, RW_REGS[i], rw_reset(RW_REGS[i]), "after writes to every unmapped address");
     expect_read(is_a, REG_STATUS, STAT_IDLE, "after writes to every unmapped address");
     expect_read(is_a, REG_ALARM, ALM_IDLE, "after writes to every unmapped address");
+    expect_channel_reset(is_a, "after writes to every unmapped address");
   endtask
 
   // One or two configuration writes back to back, then STATUS back to back until CFG_BUSY clears.
@@ -930,6 +1000,551 @@
     reg_write(is_a, REG_TTI_WDATA, 32'h0);
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // the key-exchange channel window
+
+  realtime pclk_period;
+
+  task automatic await_kex(input bit is_a, input logic [31:0] mask, input logic [31:0] want,
+                           input int reads, input string what, output logic [31:0] value);
+    for (int i = 0; i < reads; i++) begin
+      reg_read(is_a, REG_KEX_STATUS, value);
+      if ((value & mask) == want) return;
+    end
+    regs_check(0, $sformatf("%s: KEX_STATUS %08h after %0d reads, waiting for %s", side(is_a),
+                            value, reads, what));
+  endtask
+
+  // Every channel register at its reset value. LINE_READY follows the crossing with a lag the map
+  // leaves open, so it is awaited first.
+  task automatic expect_channel_reset(input bit is_a, input string what);
+    logic [31:0] value;
+    await_kex(is_a, KEX_LINE_READY, KEX_LINE_READY, 100, {"LINE_READY ", what}, value);
+    expect_read(is_a, REG_KEX_STATUS, KEX_STATUS_IDLE, what);
+    foreach (KEX_RW_REGS[i]) expect_read(is_a, KEX_RW_REGS[i], 32'h0, what);
+    for (logic [11:0] a = REG_KEX_RX_INFO; a <= REG_KEX_RX_FLOOR_HI; a += 4)
+    expect_read(is_a, a, 32'h0, what);
+    expect_read(is_a, REG_KEX_SLOTS, KEX_SLOTS_IDLE, what);
+    expect_read(is_a, REG_KEX_ALARM, 32'h0, what);
+    expect_read_refused(is_a, REG_KEX_RX_DATA, what);
+    expect_read_refused(is_a, REG_KEX_CMD, what);
+    expect_read_refused(is_a, REG_KEX_SEND, what);
+    expect_read_refused(is_a, REG_KEX_TX_DATA, what);
+    for (logic [11:0] a = REG_KEX_CNT_FIRST; a <= REG_KEX_CNT_REFUSED; a += 4)
+    expect_read(is_a, a, 32'h0, what);
+  endtask
+
+  // a refused write that KEX_CNT_REFUSED counts
+  task automatic kex_refuse(input bit is_a, input logic [11:0] addr, input logic [31:0] value,
+                            input logic [3:0] strb, input string what, ref int count);
+    expect_write_refused(is_a, addr, value, strb, what);
+    count++;
+  endtask
+
+  // The channel counters are copied when the snapshot is accepted, so the bank is complete at once
+  task automatic expect_kex_count(input bit is_a, input int want, input string what);
+    command(is_a, COMMAND_SNAPSHOT, {"a snapshot ", what});
+    expect_read(is_a, REG_KEX_CNT_REFUSED, want, what);
+  endtask
+
+  function automatic logic [31:0] kex_send(input int length, input int message_type);
+    return (32'(message_type) << 16) | 32'(length);
+  endfunction
+
+  // A channel zeroize through KEX_CMD, then KEX_STATUS back to back until ZEROIZE_BUSY clears,
+  // which must take at most 300 pclk cycles, and slot 0 is the fill slot again.
+  task automatic channel_zeroize(input bit is_a, input logic [31:0] value, input string what);
+    logic [31:0] status;
+    logic [31:0] unused;
+    bit err;
+    realtime accepted;
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, REG_KEX_CMD, value, 4'hF, 3'b000, unused, err);
+    accepted = $realtime;
+    regs_check(!err, $sformatf("%s: KEX_CMD %08h refused, %s", side(is_a), value, what));
+    apb_raw(is_a, 0, REG_KEX_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+    regs_check((status & (KEX_ZEROIZE_BUSY | KEX_FILL)) == KEX_ZEROIZE_BUSY, $sformatf(
+               "%s: KEX_STATUS %08h right after %s, expected ZEROIZE_BUSY and no fill slot",
+               side(is_a), status, what));
+    await_zeroize(is_a, accepted, what);
+  endtask
+
+  task automatic await_zeroize(input bit is_a, input realtime accepted, input string what);
+    logic [31:0] status;
+    logic [31:0] slots;
+    bit err;
+    int cycles;
+    for (int i = 0; i < 400; i++) begin
+      apb_raw(is_a, 0, REG_KEX_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+      if (!(status & KEX_ZEROIZE_BUSY)) break;
+    end
+    cycles = int'(($realtime - accepted) / pclk_period);
+    regs_check(!(status & KEX_ZEROIZE_BUSY) && cycles <= 301, $sformatf(
+               "%s: KEX_STATUS %08h %0d pclk cycles after %s, ZEROIZE_BUSY must clear within 300",
+               side(is_a), status, cycles, what));
+    $display("%s: ZEROIZE_BUSY read clear %0d pclk cycles after %s", side(is_a), cycles, what);
+    apb_raw(is_a, 0, REG_KEX_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+    apb_raw(is_a, 0, REG_KEX_SLOTS, 32'h0, 4'h0, 3'b000, slots, err);
+    regs_check((status & 32'h7) == KEX_FILL && slots == KEX_SLOTS_IDLE, $sformatf(
+               "%s: KEX_STATUS %08h and KEX_SLOTS %08h once %s is done, expected fill slot 0",
+               side(is_a), status, slots, what));
+  endtask
+
+  // The channel's RW registers as read_write treats the others, without CFG_BUSY. Then the
+  // read-only words refuse writes, the alarms stay clear, and no unaligned address answers.
+  // KEX_CTRL turns the channel on, so every register is written back to zero.
+  task automatic channel_read_write(input bit is_a);
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] unused;
+    logic [31:0] patterns[4];
+    bit err;
+    await_idle(is_a, "the handoffs before the channel registers");
+    foreach (KEX_RW_REGS[i]) begin
+      logic [11:0] a = KEX_RW_REGS[i];
+      patterns = '{32'hFFFF_FFFF, 32'h0, $urandom(), 32'h0};
+      patterns[3] = ~patterns[2];
+      foreach (patterns[p]) begin
+        @(posedge tb_otne.pclk);
+        apb_raw(is_a, 1, a, patterns[p], 4'hF, 3'b000, unused, err);
+        regs_check(!err, $sformatf("%s: write of %08h to %03h refused", side(is_a), patterns[p], a
+                                   ));
+        apb_raw(is_a, 0, REG_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+        regs_check(!status[21], $sformatf(
+                   "%s: STATUS %08h right after a write to %03h, CFG_BUSY set", side(is_a), status,
+                   a));
+        expect_read(is_a, a, patterns[p] & rw_mask(a), $sformatf("after writing %08h", patterns[p]
+                    ));
+      end
+
+      // partial strobes
+      reg_write(is_a, a, patterns[2]);
+      for (int strb = 0; strb < 15; strb++)
+      expect_write_refused(is_a, a, patterns[3], strb, "(partial strobe)");
+      expect_read(is_a, a, patterns[2] & rw_mask(a), "after writes with partial strobes");
+
+      // pprot is ignored
+      @(posedge tb_otne.pclk);
+      apb_raw(is_a, 1, a, patterns[3], 4'hF, 3'($urandom_range(1, 7)), unused, err);
+      regs_check(!err, $sformatf("%s: write to %03h with pprot set refused", side(is_a), a));
+      @(posedge tb_otne.pclk);
+      apb_raw(is_a, 0, a, 32'h0, 4'h0, 3'($urandom_range(1, 7)), value, err);
+      regs_check(!err && value == (patterns[3] & rw_mask(a)), $sformatf(
+                 "%s: read of %03h with pprot set gives %08h pslverr %0d", side(is_a), a, value,
+                 err));
+      reg_write(is_a, a, 32'h0);
+    end
+
+    // every interrupt enable with no alarm set
+    reg_write(is_a, REG_KEX_IRQ_EN, 32'hFFFF_FFFF);
+    repeat (2) @(posedge tb_otne.pclk);
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b0, $sformatf(
+               "%s: irq high with every KEX_IRQ_EN bit set and KEX_ALARM clear", side(is_a)));
+    reg_write(is_a, REG_KEX_IRQ_EN, 32'h0);
+
+    // read-only words refuse writes, KEX_ALARM with nothing set stays zero
+    for (logic [11:0] a = REG_CHANNEL_FIRST; a <= REG_CHANNEL_LAST; a += 4) begin
+      int kind = reg_kind(a);
+      if (kind == REG_RO) begin
+        expect_write_refused(is_a, a, 32'hFFFF_FFFF, 4'hF, "(read-only)");
+        expect_write_refused(is_a, a, 32'h0, 4'hF, "(read-only)");
+      end else if (kind == REG_W1C) begin
+        reg_write(is_a, a, 32'hFFFF_FFFF);
+        for (int strb = 0; strb < 15; strb++)
+        expect_write_refused(is_a, a, 32'hFFFF_FFFF, strb, "(partial strobe)");
+      end
+    end
+
+    // unaligned addresses, read and written with every bit set
+    @(posedge tb_otne.pclk);
+    for (int a = REG_CHANNEL_FIRST; a <= REG_CHANNEL_LAST + 3; a++) begin
+      if (a % 4 == 0) continue;
+      apb_raw(is_a, 0, a, 32'h0, 4'h0, 3'b000, value, err);
+      regs_check(err && value == 0, $sformatf(
+                 "%s: read of unaligned address %03h gives %08h pslverr %0d", side(is_a), a, value,
+                 err));
+      apb_raw(is_a, 1, a, 32'hFFFF_FFFF, 4'hF, 3'b000, unused, err);
+      regs_check(err, $sformatf("%s: write to unaligned address %03h taken", side(is_a), a));
+    end
+    expect_channel_reset(is_a, "after the channel register pass");
+  endtask
+
+  // Refusals the channel can give without traffic, counted or not as the map lists, and channel
+  // key loads. No send is ever accepted, so no message is queued.
+  task automatic channel_commands(input bit is_a);
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] load_status;
+    logic [31:0] kex_status;
+    logic [31:0] unused;
+    logic [31:0] cmd_refused[4] = '{32'h0, KEX_RELEASE, 32'hFFFF_FFFC, 32'hFFFF_FFFD};
+    bit err;
+    bit load_err;
+    bit send_err;
+    int refused = 0;
+    longint unsigned tx_value = random_value();
+    longint unsigned rx_value = random_value();
+    longint unsigned rx_later = random_value();
+    realtime accepted;
+
+    // the refused accesses of the register pass count nothing
+    expect_kex_count(is_a, 0, "after the channel register pass");
+
+    // the empty data port and KEX_CMD, not counted
+    expect_read_refused(is_a, REG_KEX_RX_DATA, "(no read slot)");
+    foreach (cmd_refused[i])
+    expect_write_refused(is_a, REG_KEX_CMD, cmd_refused[i], 4'hF,
+                         "(no bit, or RELEASE alone with no read slot)");
+    for (int strb = 0; strb < 15; strb++)
+    expect_write_refused(is_a, REG_KEX_CMD, KEX_ZEROIZE, strb, "(partial strobe)");
+    expect_read(is_a, REG_KEX_STATUS, KEX_STATUS_IDLE, "after the refused KEX_CMD writes");
+    expect_read(is_a, REG_KEX_ALARM, 32'h0, "after refusals that are not counted");
+    expect_kex_count(is_a, 0, "after refusals that are not counted");
+
+    // data port writes with partial strobes, each counted
+    for (int strb = 0; strb < 15; strb++)
+    kex_refuse(is_a, REG_KEX_TX_DATA, $urandom(), strb, "(partial strobe)", refused);
+    expect_kex_count(is_a, refused, "after partial-strobe data port writes");
+    expect_read(is_a, REG_KEX_ALARM, KEX_ALARM_REFUSED, "after counted refusals");
+
+    // sends refused by their length, by the words written and for want of a key
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(0, 8'h21), 4'hF, "(LEN 0)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(1, 8'h21), 4'hF, "(no word written)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(257, 8'h21), 4'hF, "(LEN 257)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(511, 8'h21), 4'hF, "(LEN 511)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, 32'hFF00_0200, 4'hF, "(LEN 0, reserved bits set)", refused);
+    reg_write(is_a, REG_KEX_TX_DATA, $urandom());
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(5, 8'h21), 4'hF, "(LEN 5 after one word)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(4, 8'h21), 4'hF, "(no transmit key)", refused);
+    expect_kex_count(is_a, refused, "after refused sends");
+
+    // the fill slot holds 64 words
+    for (int w = 1; w < 64; w++) reg_write(is_a, REG_KEX_TX_DATA, $urandom());
+    kex_refuse(is_a, REG_KEX_TX_DATA, $urandom(), 4'hF, "(65th word)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(256, 8'hFF), 4'hF, "(no transmit key, full slot)",
+               refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(257, 8'hFF), 4'hF, "(LEN 257, full slot)", refused);
+    expect_read(is_a, REG_KEX_STATUS, KEX_STATUS_IDLE, "with a full fill slot");
+    expect_read(is_a, REG_KEX_SLOTS, KEX_SLOTS_IDLE, "with a full fill slot");
+    expect_kex_count(is_a, refused, "after the full fill slot");
+
+    // a channel load with another command bit is refused and keeps the staging
+    stage_key(is_a, tx_value);
+    expect_write_refused(is_a, REG_CMD, COMMAND_CHAN_TX_LOAD | COMMAND_SNAPSHOT, 4'hF,
+                         "(channel load and snapshot)");
+    expect_write_refused(is_a, REG_CMD, COMMAND_CHAN_RX_LOAD | COMMAND_ZEROIZE, 4'hF,
+                         "(channel load and zeroize)");
+    expect_staging(is_a, 8'hFF, tx_value, "after refused channel loads");
+
+    // A transmit load, KEY_SLOT ignored, with a second load and a send right behind it. Both are
+    // refused while the hash key is made, and the read after them must still find TX_KEY_BUSY.
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, REG_CMD, COMMAND_CHAN_TX_LOAD | (1 << COMMAND_KEY_SLOT), 4'hF, 3'b000, unused,
+            err);
+    apb_raw(is_a, 0, REG_STATUS, 32'h0, 4'h0, 3'b000, status, err);
+    apb_raw(is_a, 1, REG_CMD, COMMAND_CHAN_TX_LOAD, 4'hF, 3'b000, unused, load_err);
+    apb_raw(is_a, 1, REG_KEX_SEND, kex_send(4, 8'h21), 4'hF, 3'b000, unused, send_err);
+    apb_raw(is_a, 0, REG_KEX_STATUS, 32'h0, 4'h0, 3'b000, kex_status, err);
+    refused++;
+    regs_check((status & (STAT_CMD_BUSY | STAT_KEY_STAGED)) == 0, $sformatf(
+               "%s: STATUS %08h right after a transmit channel load, expected no staging and CMD_BUSY clear",
+               side(is_a), status));
+    regs_check(load_err && send_err, $sformatf(
+               "%s: right after a transmit channel load, a second load pslverr %0d and a send pslverr %0d, expected both refused",
+               side(is_a), load_err, send_err));
+    regs_check((kex_status & (KEX_TX_KEY_BUSY | KEX_TX_KEY_VALID)) == KEX_TX_KEY_BUSY, $sformatf(
+               "%s: KEX_STATUS %08h after a transmit channel load, expected TX_KEY_BUSY alone",
+               side(is_a), kex_status));
+    expect_staging(is_a, 8'h00, 0, "after a channel load");
+    expect_read(is_a, REG_KEX_TX_SEQ_LO, tx_value[31:0], "after a transmit channel load");
+    expect_read(is_a, REG_KEX_TX_SEQ_HI, tx_value[63:32], "after a transmit channel load");
+
+    // receive loads are never refused, and a later one wins
+    stage_key(is_a, rx_value);
+    reg_write(is_a, REG_CMD, COMMAND_CHAN_RX_LOAD);
+    stage_key(is_a, rx_later);
+    reg_write(is_a, REG_CMD, COMMAND_CHAN_RX_LOAD);
+    await_kex(is_a, KEX_KEYS, KEX_TX_KEY_VALID | KEX_RX_KEY_VALID, 500, "both channel keys",
+              kex_status);
+    expect_read(is_a, REG_KEX_STATUS, KEX_STATUS_IDLE | KEX_TX_KEY_VALID | KEX_RX_KEY_VALID,
+                "with both channel keys");
+    expect_read(is_a, REG_KEX_RX_FLOOR_LO, rx_later[31:0], "after two receive channel loads");
+    expect_read(is_a, REG_KEX_RX_FLOOR_HI, rx_later[63:32], "after two receive channel loads");
+    expect_read(is_a, REG_KEX_TX_SEQ_LO, tx_value[31:0], "after the receive channel loads");
+    expect_read(is_a, REG_KEX_TX_SEQ_HI, tx_value[63:32], "after the receive channel loads");
+    for (logic [11:0] a = REG_KEX_RX_INFO; a <= REG_KEX_RX_SEQ_HI; a += 4)
+    expect_read(is_a, a, 32'h0, "with no message received");
+    expect_read(is_a, REG_KEX_SLOTS, KEX_SLOTS_IDLE, "after the channel loads");
+    get_status(is_a, status);
+    regs_check(status == STAT_IDLE, $sformatf(
+               "%s: STATUS %08h after the channel loads, expected %08h (traffic slots untouched)",
+               side(is_a), status, STAT_IDLE));
+
+    // With the key valid and no message queued a transmit load is taken. All ones leaves no
+    // sequence number to send with.
+    stage_key(is_a, 64'hFFFF_FFFF_FFFF_FFFF);
+    reg_write(is_a, REG_CMD, COMMAND_CHAN_TX_LOAD);
+    await_kex(is_a, KEX_KEYS, KEX_TX_KEY_VALID | KEX_RX_KEY_VALID, 500,
+              "the transmit key loaded again", kex_status);
+    expect_read(is_a, REG_KEX_TX_SEQ_LO, 32'hFFFF_FFFF, "after a load of all ones");
+    expect_read(is_a, REG_KEX_TX_SEQ_HI, 32'hFFFF_FFFF, "after a load of all ones");
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(4, 8'h21), 4'hF, "(KEX_TX_SEQ all ones)", refused);
+    for (int strb = 0; strb < 15; strb++)
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(4, 8'h21), strb, "(partial strobe)", refused);
+
+    // A receive load with a snapshot held in flight. The channel bank already holds the count,
+    // and the load neither waits for CMD_BUSY nor is refused by it.
+    stage_key(is_a, rx_value);
+    stop_clk();
+    reg_write(is_a, REG_CMD, COMMAND_SNAPSHOT);
+    expect_read(is_a, REG_KEX_CNT_REFUSED, refused, "with the snapshot in flight");
+    reg_write(is_a, REG_CMD, COMMAND_CHAN_RX_LOAD);
+    expect_staging(is_a, 8'h00, 0, "after a channel load with a snapshot in flight");
+    get_status(is_a, status);
+    regs_check(status[20], $sformatf("%s: STATUS %08h, CMD_BUSY cleared with clk stopped",
+                                     side(is_a), status));
+    start_clk();
+    await_idle(is_a, "the held snapshot");
+    await_kex(is_a, KEX_KEYS, KEX_TX_KEY_VALID | KEX_RX_KEY_VALID, 500,
+              "the receive key loaded during a snapshot", kex_status);
+    expect_read(is_a, REG_KEX_RX_FLOOR_LO, rx_value[31:0], "after a load during a snapshot");
+    expect_read(is_a, REG_KEX_RX_FLOOR_HI, rx_value[63:32], "after a load during a snapshot");
+
+    // the alarm raises irq, on A one pclk cycle after the write, and writes of other bits or
+    // partial strobes leave it
+    if (is_a) check_irq_write(REG_KEX_IRQ_EN, KEX_ALARM_REFUSED, 1, "KEX_IRQ_EN on a set bit");
+    else reg_write(is_a, REG_KEX_IRQ_EN, KEX_ALARM_REFUSED);
+    repeat (2) @(posedge tb_otne.pclk);
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b1, $sformatf(
+               "%s: irq low with KEX_ALARM.REFUSED set and enabled", side(is_a)));
+    reg_write(is_a, REG_KEX_ALARM, ~KEX_ALARM_REFUSED);
+    for (int strb = 0; strb < 15; strb++)
+    expect_write_refused(is_a, REG_KEX_ALARM, 32'hFFFF_FFFF, strb, "(partial strobe)");
+    expect_read(is_a, REG_KEX_ALARM, KEX_ALARM_REFUSED, "after writes of other bits and partial strobes");
+
+    // KEX_CMD with both bits and no read slot: the zeroize alone, with the refusals of its window
+    reg_write(is_a, REG_KEX_TX_ID, 32'h1234_5678);
+    reg_write(is_a, REG_KEX_RX_ID, 32'h9ABC_DEF0);
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, REG_KEX_CMD, KEX_ZEROIZE | KEX_RELEASE, 4'hF, 3'b000, unused, err);
+    accepted = $realtime;
+    regs_check(!err, $sformatf("%s: KEX_CMD %08h with no read slot refused", side(is_a),
+                               KEX_ZEROIZE | KEX_RELEASE));
+    apb_raw(is_a, 0, REG_KEX_STATUS, 32'h0, 4'h0, 3'b000, kex_status, err);
+    apb_raw(is_a, 0, REG_KEX_SLOTS, 32'h0, 4'h0, 3'b000, value, err);
+    regs_check((kex_status & ~KEX_LINE_READY) == KEX_ZEROIZE_BUSY && value == 0, $sformatf(
+               "%s: KEX_STATUS %08h and KEX_SLOTS %08h right after a zeroize, expected ZEROIZE_BUSY alone and every slot free",
+               side(is_a), kex_status, value));
+    kex_refuse(is_a, REG_KEX_TX_DATA, $urandom(), 4'hF, "(no fill slot)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send(4, 8'h21), 4'hF, "(ZEROIZE_BUSY)", refused);
+    for (logic [11:0] a = REG_KEX_TX_SEQ_LO; a <= REG_KEX_RX_FLOOR_HI; a += 4)
+    expect_read(is_a, a, 32'h0, "during a zeroize");
+    stage_key(is_a, rx_later);
+    expect_write_refused(is_a, REG_CMD, COMMAND_CHAN_TX_LOAD, 4'hF, "(ZEROIZE_BUSY)");
+    expect_staging(is_a, 8'hFF, rx_later, "after a transmit channel load refused during a zeroize");
+    reg_write(is_a, REG_CMD, COMMAND_CHAN_RX_LOAD);
+    reg_read(is_a, REG_KEX_STATUS, kex_status);
+    regs_check((kex_status & KEX_ZEROIZE_BUSY) != 0, $sformatf(
+               "%s: KEX_STATUS %08h, the zeroize ended before the accesses meant for its window",
+               side(is_a), kex_status));
+    await_zeroize(is_a, accepted, "a zeroize through KEX_CMD");
+
+    // the waiting receive load lands after it, and registers, alarm and counters are kept
+    await_kex(is_a, KEX_KEYS, KEX_RX_KEY_VALID, 500, "the receive key loaded during a zeroize",
+              kex_status);
+    expect_read(is_a, REG_KEX_RX_FLOOR_LO, rx_later[31:0], "after a load during a zeroize");
+    expect_read(is_a, REG_KEX_RX_FLOOR_HI, rx_later[63:32], "after a load during a zeroize");
+    expect_read(is_a, REG_KEX_TX_SEQ_LO, 32'h0, "after a zeroize");
+    expect_read(is_a, REG_KEX_TX_SEQ_HI, 32'h0, "after a zeroize");
+    expect_read(is_a, REG_KEX_TX_ID, 32'h1234_5678, "after a zeroize");
+    expect_read(is_a, REG_KEX_RX_ID, 32'h9ABC_DEF0, "after a zeroize");
+    expect_read(is_a, REG_KEX_IRQ_EN, KEX_ALARM_REFUSED, "after a zeroize");
+    expect_read(is_a, REG_KEX_ALARM, KEX_ALARM_REFUSED, "after a zeroize");
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b1, $sformatf(
+               "%s: irq low after a zeroize with KEX_ALARM.REFUSED enabled", side(is_a)));
+
+    // the counters restart from zero with SNAPSHOT_CLEAR
+    command(is_a, COMMAND_SNAPSHOT_CLEAR, "a clearing snapshot of the channel counters");
+    for (logic [11:0] a = REG_KEX_CNT_FIRST; a <= REG_KEX_CNT_REFUSED; a += 4)
+    expect_read(is_a, a, a == REG_KEX_CNT_REFUSED ? refused : 0, "at the clearing snapshot");
+    command(is_a, COMMAND_SNAPSHOT, "a snapshot after the clearing one");
+    for (logic [11:0] a = REG_KEX_CNT_FIRST; a <= REG_KEX_CNT_REFUSED; a += 4)
+    expect_read(is_a, a, 32'h0, "after the clearing snapshot");
+    $display("%s: %0d refused channel writes counted", side(is_a), refused);
+
+    // back to the reset state, the receive key dropped by CMD ZEROIZE
+    if (is_a) check_irq_write(REG_KEX_ALARM, KEX_ALARM_REFUSED, 0, "a clear of KEX_ALARM");
+    else reg_write(is_a, REG_KEX_ALARM, KEX_ALARM_REFUSED);
+    expect_read(is_a, REG_KEX_ALARM, 32'h0, "after writing 1 to its bit");
+    repeat (2) @(posedge tb_otne.pclk);
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b0, $sformatf(
+               "%s: irq high after KEX_ALARM was cleared", side(is_a)));
+    foreach (KEX_RW_REGS[i]) reg_write(is_a, KEX_RW_REGS[i], 32'h0);
+    @(posedge tb_otne.pclk);
+    apb_raw(is_a, 1, REG_CMD, COMMAND_ZEROIZE, 4'hF, 3'b000, unused, err);
+    accepted = $realtime;
+    apb_raw(is_a, 0, REG_KEX_STATUS, 32'h0, 4'h0, 3'b000, kex_status, err);
+    regs_check((kex_status & (KEX_ZEROIZE_BUSY | KEX_FILL | KEX_KEYS)) == KEX_ZEROIZE_BUSY,
+               $sformatf("%s: KEX_STATUS %08h right after CMD ZEROIZE, expected ZEROIZE_BUSY alone",
+                         side(is_a), kex_status));
+    await_zeroize(is_a, accepted, "CMD ZEROIZE");
+    await_idle(is_a, "CMD ZEROIZE");
+    expect_channel_reset(is_a, "after the channel commands");
+    expect_staging(is_a, 8'h00, 0, "after the channel commands");
+  endtask
+
+  // The channel away from reset: registers, both keys, a word in the fill slot, one counted
+  // refusal and its alarm enabled, with the counters restarted from zero first.
+  task automatic channel_dirty(input bit is_a, output logic [31:0] regs[4],
+                               output longint unsigned tx_seq, output longint unsigned rx_floor);
+    logic [31:0] kex_status;
+    regs = '{32'h3, $urandom(), $urandom(), KEX_ALARM_REFUSED};
+    foreach (KEX_RW_REGS[i]) reg_write(is_a, KEX_RW_REGS[i], regs[i]);
+    tx_seq = random_value();
+    rx_floor = random_value();
+    stage_key(is_a, tx_seq);
+    reg_write(is_a, REG_CMD, COMMAND_CHAN_TX_LOAD);
+    stage_key(is_a, rx_floor);
+    reg_write(is_a, REG_CMD, COMMAND_CHAN_RX_LOAD);
+    await_kex(is_a, KEX_KEYS, KEX_TX_KEY_VALID | KEX_RX_KEY_VALID, 500, "both channel keys",
+              kex_status);
+    reg_write(is_a, REG_KEX_TX_DATA, $urandom());
+    command(is_a, COMMAND_SNAPSHOT_CLEAR, "a clearing snapshot before the channel resets");
+    expect_write_refused(is_a, REG_KEX_SEND, kex_send(0, 8'h21), 4'hF, "(LEN 0)");
+    command(is_a, COMMAND_SNAPSHOT, "a snapshot before the channel resets");
+    expect_channel_state(is_a, regs, tx_seq, rx_floor, "before a reset");
+  endtask
+
+  task automatic expect_channel_state(input bit is_a, input logic [31:0] regs[4],
+                                      input longint unsigned tx_seq,
+                                      input longint unsigned rx_floor, input string what);
+    logic [31:0] value;
+    foreach (KEX_RW_REGS[i]) expect_read(is_a, KEX_RW_REGS[i], regs[i], what);
+    reg_read(is_a, REG_KEX_STATUS, value);
+    regs_check((value & ~KEX_LINE_READY) == (KEX_FILL | KEX_TX_KEY_VALID | KEX_RX_KEY_VALID),
+               $sformatf("%s: KEX_STATUS %08h %s, expected %08h apart from LINE_READY",
+                         side(is_a), value, what, KEX_FILL | KEX_TX_KEY_VALID | KEX_RX_KEY_VALID));
+    expect_read(is_a, REG_KEX_TX_SEQ_LO, tx_seq[31:0], what);
+    expect_read(is_a, REG_KEX_TX_SEQ_HI, tx_seq[63:32], what);
+    expect_read(is_a, REG_KEX_RX_FLOOR_LO, rx_floor[31:0], what);
+    expect_read(is_a, REG_KEX_RX_FLOOR_HI, rx_floor[63:32], what);
+    expect_read(is_a, REG_KEX_SLOTS, KEX_SLOTS_IDLE, what);
+    expect_read(is_a, REG_KEX_RX_INFO, 32'h0, what);
+    expect_read(is_a, REG_KEX_ALARM, KEX_ALARM_REFUSED, what);
+    for (logic [11:0] a = REG_KEX_CNT_FIRST; a <= REG_KEX_CNT_REFUSED; a += 4)
+    expect_read(is_a, a, a == REG_KEX_CNT_REFUSED ? 1 : 0, what);
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b1, $sformatf(
+               "%s: irq low %s with KEX_ALARM.REFUSED enabled", side(is_a), what));
+  endtask
+
+  // expected first read after a reset, with the state of channel_dirty or at reset
+  function automatic logic [31:0] channel_mask(input logic [11:0] addr);
+    return addr == REG_KEX_STATUS ? ~KEX_LINE_READY : '1;
+  endfunction
+
+  function automatic logic [31:0] channel_kept(input logic [11:0] addr, input logic [31:0] regs[4],
+                                               input longint unsigned tx_seq);
+    case (addr)
+      REG_KEX_STATUS: return KEX_FILL | KEX_TX_KEY_VALID | KEX_RX_KEY_VALID;
+      REG_KEX_SLOTS: return KEX_SLOTS_IDLE;
+      REG_KEX_CNT_REFUSED: return 32'h1;
+      REG_KEX_TX_SEQ_LO: return tx_seq[31:0];
+      REG_KEX_CTRL: return regs[0];
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] channel_cleared(input logic [11:0] addr);
+    case (addr)
+      REG_KEX_STATUS: return KEX_FILL;
+      REG_KEX_SLOTS: return KEX_SLOTS_IDLE;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // A datapath reset alone leaves the channel as it is, and its registers answer throughout.
+  // A management reset alone clears all of it. Each reset reads one register first: on pclk
+  // edge 1 after a datapath reset and on edge 3, the first that answers, after a management reset.
+  task automatic channel_resets(input bit is_a);
+    logic [31:0] regs[4];
+    longint unsigned tx_seq;
+    longint unsigned rx_floor;
+    logic [31:0] value;
+    logic [31:0] rdata[$];
+    bit refused[$];
+    bit err;
+    probe_t probes[$];
+    string reset_name;
+    logic [11:0] first_reads[5] = '{
+        REG_KEX_STATUS, REG_KEX_SLOTS, REG_KEX_CNT_REFUSED, REG_KEX_TX_SEQ_LO, REG_KEX_CTRL
+    };
+
+    // irq from the channel alone
+    reg_write(is_a, REG_IRQ_EN, 32'h0);
+    reg_write(is_a, REG_TTI_IRQ_EN, 32'h0);
+    reg_write(is_a, REG_TCM_IRQ_EN, 32'h0);
+    reg_write(is_a, REG_KEX_ALARM, 32'hFFFF_FFFF);
+    repeat (2) @(posedge tb_otne.pclk);
+    regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b0, $sformatf(
+               "%s: irq high with every enable clear", side(is_a)));
+
+    // datapath resets alone
+    channel_dirty(is_a, regs, tx_seq, rx_floor);
+    for (int r = 0; r < 3; r++) begin
+      assert_reset(is_a, 0);
+      if (r == 0) begin
+        await_kex(is_a, KEX_LINE_READY, 32'h0, 50, "LINE_READY clear in the datapath reset", value);
+        expect_channel_state(is_a, regs, tx_seq, rx_floor, "during a datapath reset");
+        expect_write_refused(is_a, REG_CMD, COMMAND_SNAPSHOT, 4'hF, "(DP_READY clear)");
+        rx_floor = random_value();
+        stage_key(is_a, rx_floor);
+        reg_write(is_a, REG_CMD, COMMAND_CHAN_RX_LOAD);
+        await_kex(is_a, KEX_KEYS, KEX_TX_KEY_VALID | KEX_RX_KEY_VALID, 500,
+                  "a receive channel load in the datapath reset", value);
+        expect_channel_state(is_a, regs, tx_seq, rx_floor,
+                             "after a receive channel load in the datapath reset");
+      end
+      probes = {
+          probe(0, first_reads[r], 0), probe(0, REG_KEX_RX_FLOOR_LO, 0), probe(0, REG_KEX_ALARM, 0)
+      };
+      release_with_probes(is_a, 0, 1, probes, rdata, refused);
+      reset_name = {side(is_a), " datapath reset"};
+      expect_probe(reset_name, 1, probes[0], rdata[0], refused[0], 0, channel_mask(first_reads[r]),
+                   channel_kept(first_reads[r], regs, tx_seq));
+      expect_probe(reset_name, 3, probes[1], rdata[1], refused[1], 0, '1, rx_floor[31:0]);
+      expect_probe(reset_name, 5, probes[2], rdata[2], refused[2], 0, '1, KEX_ALARM_REFUSED);
+      await_idle(is_a, "the end of a datapath reset");
+      await_kex(is_a, KEX_LINE_READY, KEX_LINE_READY, 100, "LINE_READY after a datapath reset",
+                value);
+      expect_channel_state(is_a, regs, tx_seq, rx_floor, "after a datapath reset");
+    end
+
+    // management resets alone
+    foreach (first_reads[r]) begin
+      if (r > 0) channel_dirty(is_a, regs, tx_seq, rx_floor);
+      assert_reset(is_a, 1);
+      regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b0, $sformatf(
+                 "%s: irq high during a management reset", side(is_a)));
+      reg_access(is_a, 0, REG_KEX_CTRL, 32'h0, value, err);
+      regs_check(err && value == 0, $sformatf(
+                 "%s: KEX_CTRL read during a management reset gives %08h pslverr %0d", side(is_a),
+                 value, err));
+      probes = {
+          probe(0, REG_KEX_TX_ID, 0), probe(0, first_reads[r], 0), probe(0, REG_KEX_STATUS, 0)
+      };
+      release_with_probes(is_a, 1, 1, probes, rdata, refused);
+      reset_name = {side(is_a), " management reset"};
+      expect_probe(reset_name, 1, probes[0], rdata[0], refused[0], 1, '1, 0);
+      expect_probe(reset_name, 3, probes[1], rdata[1], refused[1], 0, channel_mask(first_reads[r]),
+                   channel_cleared(first_reads[r]));
+      expect_probe(reset_name, 5, probes[2], rdata[2], refused[2], 0, ~KEX_LINE_READY, KEX_FILL);
+      await_idle(is_a, "the end of a management reset");
+      expect_channel_reset(is_a, "after a management reset");
+      regs_check((is_a ? tb_otne.a_irq : tb_otne.b_irq) === 1'b0, $sformatf(
+                 "%s: irq high after a management reset", side(is_a)));
+    end
+  endtask
+
   // staging, refused commands, and the command handshake held open
   task automatic staging_and_commands(input bit is_a);
     logic [31:0] status;
@@ -938,7 +1553,7 @@
     logic [31:0] refused_commands[11] = '{
         32'h0, 32'h3, 32'h5, 32'h6, 32'h9, 32'hA, 32'hC, 32'hF, 32'h300, 32'hFFFF_FFF0, 32'hFFFF_FFFF
     };
-    logic [31:0] refused_injections[3] = '{32'h0, 32'h8_0000, 32'hFFF8_0000};
+    logic [31:0] refused_injections[3] = '{32'h0, 32'h0100_0000, 32'hFF00_0000};
     bit err;
 
     // KEY_STAGED bit by bit after a partial-strobe write, and no key reads back
@@ -991,6 +1606,25 @@
     end
     reg_write(is_a, REG_INJECT, 32'h0000_0603);
     await_idle(is_a, "an injection of four bits");
+
+    // The channel bits alone, each held in flight with clk stopped. They act in pclk, yet the
+    // write still sets CMD_BUSY and a second one meets it.
+    for (int b = INJ_KEX_FIRST; b <= INJ_KEX_LAST; b++) begin
+      stop_clk();
+      reg_write(is_a, REG_INJECT, 32'h1 << b);
+      get_status(is_a, status);
+      regs_check(status[20], $sformatf("%s: STATUS %08h after a channel injection of bit %0d, CMD_BUSY clear",
+                                       side(is_a), status, b));
+      expect_write_refused(is_a, REG_INJECT, INJ_KEX_ALL, 4'hF, "(CMD_BUSY after a channel injection)");
+      start_clk();
+      await_idle(is_a, $sformatf("the channel injection of bit %0d", b));
+    end
+    reg_write(is_a, REG_INJECT, INJ_KEX_ALL);
+    await_idle(is_a, "an injection of every channel bit");
+
+    // The channel keeps those injections until a slot RAM word is written, so a channel zeroize
+    // drops them here, before any later data port write can take one.
+    channel_zeroize(is_a, KEX_ZEROIZE, "the zeroize that drops the channel injections");
 
     // reserved bits are ignored: a snapshot with them all set
     command(is_a, 32'hFFFF_8801, "a snapshot with reserved bits set");
@@ -1250,6 +1884,7 @@
     for (int k = 0; k < 8; k++) expect_read_refused(is_a, REG_KEY0 + 4 * k, what);
     expect_bank(is_a, tx_loaded, rx_loaded, what);
     expect_tcm_space_zero(is_a, 0, what);
+    expect_channel_reset(is_a, what);
   endtask
 
   // Sticky alarms, their clear and the interrupt on the transmit delay buffer's error counts,
@@ -1269,7 +1904,7 @@
     command(1, COMMAND_SNAPSHOT_CLEAR, "a clearing snapshot before the injections");
 
     // single error with the reserved bits of INJECT set
-    reg_write(1, REG_INJECT, INJ_STX_SINGLE | 32'hFFF8_0000);
+    reg_write(1, REG_INJECT, INJ_STX_SINGLE | 32'hFF00_0000);
     await_idle(1, "the single error injection");
     for (int i = 0; i < 200 && !alarm[24]; i++) reg_read(1, REG_ALARM, alarm);
     regs_check(alarm[24] && !alarm[25], $sformatf("A: ALARM %08h after a single error injection",
@@ -1405,6 +2040,7 @@
     if (reg_kind(a) == REG_RO) expect_read(1, a, 32'h0, "during the datapath reset");
     expect_write_refused(1, REG_CMD, COMMAND_SNAPSHOT, 4'hF, "(DP_READY clear)");
     expect_write_refused(1, REG_INJECT, INJ_STX_SINGLE, 4'hF, "(DP_READY clear)");
+    expect_write_refused(1, REG_INJECT, INJ_KEX_ALL, 4'hF, "(DP_READY clear)");
     reg_write(1, REG_ALARM, 32'hFFFF_FFFF);
     expect_read(1, REG_ALARM, 32'h0, "cleared during the datapath reset");
     regs_check(tb_otne.a_irq === 1'b0, "A: irq high after ALARM was cleared");
@@ -1500,9 +2136,15 @@
 
   task automatic registers_test();
     int checks_before;
+    int channel_checks;
+    realtime edge_time;
     fork
       watch_pready();
     join_none
+    @(posedge tb_otne.pclk);
+    edge_time = $realtime;
+    @(posedge tb_otne.pclk);
+    pclk_period = $realtime - edge_time;
     power_on();
     if (test == "regs-presetn-status") begin
       presetn_status();
@@ -1526,11 +2168,29 @@
       join
       $display("%0d checks of the TCM and trail trace registers on both instances",
                regs_checks - checks_before);
+      checks_before = regs_checks;
+      fork
+        channel_read_write(1);
+        channel_read_write(0);
+      join
+      fork
+        channel_commands(1);
+        channel_commands(0);
+      join
+      channel_checks = regs_checks - checks_before;
       staging_and_commands(1);
       key_loads(1);
       management_resets();
       alarms_and_irq();
       datapath_resets();
+      checks_before = regs_checks;
+      fork
+        channel_resets(1);
+        channel_resets(0);
+      join
+      channel_checks += regs_checks - checks_before;
+      $display("%0d checks of the channel registers, commands and resets on both instances",
+               channel_checks);
     end
     $display("%0d register checks and %0d errors, %0d errors elsewhere in the testbench, %0d clk cycles",
              regs_checks, errors, total_errors() - errors, tb_otne.cycle);
