@@ -24,7 +24,8 @@ if {$has_clk} {
   create_clock -name clk -period $clk_period [get_ports clk]
 }
 
-set apb_ports [get_ports -quiet {pclk presetn psel penable pwrite paddr* pwdata* pstrb* pprot* prdata* pready pslverr irq}]
+# kd_mgt's ports toward the channel unit are on pclk too
+set apb_ports [get_ports -quiet {pclk presetn psel penable pwrite paddr* pwdata* pstrb* pprot* prdata* pready pslverr irq kex_*}]
 set has_pclk [llength [get_ports -quiet pclk]]
 if {$has_pclk} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
@@ -56,7 +57,7 @@ if {$has_pclk} {
   # A unit wholly in pclk (kd_kex) takes the APB budgets on every port.
   if {$has_clk} {
     set pclk_inputs [ports_except $pclk_inputs $clk_inputs]
-    set pclk_outputs [get_ports -quiet {prdata* pready pslverr irq}]
+    set pclk_outputs [ports_except [all_outputs] $clk_outputs]
   } else {
     set pclk_outputs [all_outputs]
   }
