@@ -17,6 +17,8 @@ const
   FLOOR_AT_PASS: true;   -- the engine compares with the floor at tag pass before it steps it
   FILTER_HELD: false;    -- the filter keeps the highest number ever queued instead of the live jobs
   RELOAD_QUIET: true;    -- the held key is reloaded only with no frame or job in progress
+  INSTALL_ANY_QUEUE: true;  -- the install does not wait for the job list to empty
+  DROP_COUNTED_ONCE: true;  -- a frame dropped in the deframer is counted at its end only
 
 type
   slot_t: 0..NSLOT - 1;
@@ -182,6 +184,9 @@ end;
 -- the deframer's frame is counted as a key drop at its end, and its slot is freed now
 procedure key_drop_deframer();
 begin
+  if !DROP_COUNTED_ONCE & dfr_mode != D_IDLE then
+    resolve(C_KEY);
+  endif;
   if dfr_mode = D_STORE then
     free_slot(dfr_slot);
     undefine dfr_slot;
@@ -360,7 +365,7 @@ ruleset k: gkey_t do
 end;
 
 rule "receive key installed"
-  ld_pend & (!LOAD_BETWEEN | !run_valid) & !zero_busy
+  ld_pend & (!LOAD_BETWEEN | !run_valid) & !zero_busy & (INSTALL_ANY_QUEUE | jobq_n = 0)
 ==>
 begin
   drop_jobs();
@@ -572,7 +577,13 @@ invariant "queued jobs rise above the floor in close order"
       (i = 0 | msg[jobq[i]].seq > msg[jobq[i - 1]].seq))
   endforall;
 
--- progress
+-- progress, in a form that zeroize cannot satisfy on the way
+invariant "a pending key load waits only for the running job or a zeroize"
+  !ld_pend | run_valid | zero_busy | INSTALL_ANY_QUEUE | jobq_n = 0;
+
+invariant "queued jobs wait only for the running job, the hash key job, a key load or a zeroize"
+  jobq_n = 0 | run_valid | hkey_busy | zero_busy | ld_pend | rx_key != 0 | !KEYLESS_DROP;
+
 
 liveness "a free slot can always be had"
   exists s: slot_t do st[s] = S_FREE endexists;

@@ -2,18 +2,19 @@
 
 MURPHI_DIR := dv/murphi
 MURPHI_OUT := $(BUILD)/murphi
-MURPHI_MODELS := kd_assoc_msg kd_assoc_pipe kd_kex_msg
+MURPHI_MODELS := kd_assoc_msg kd_assoc_pipe kd_kex_msg kd_kex_pipe
 
 # checker threads, 0 for every hardware thread
 MURPHI_THREADS ?= 0
 
-# The channel model ends when the far end runs out of sequence numbers, which the checker would
-# report as a deadlock, so its progress is checked by liveness properties instead.
+# The channel models end when the far end runs out of sequence numbers, which the checker would
+# report as a deadlock, so their progress is checked by invariants and liveness properties instead.
 MURPHI_FLAGS_kd_kex_msg := --deadlock-detection off
+MURPHI_FLAGS_kd_kex_pipe := --deadlock-detection off
 
-.PHONY: $(addprefix murphi-,$(MURPHI_MODELS))
+.PHONY: $(addprefix murphi-,$(MURPHI_MODELS)) murphi-mutants
 
-model: $(addprefix murphi-,$(MURPHI_MODELS))
+model: $(addprefix murphi-,$(MURPHI_MODELS)) murphi-mutants
 
 # The checker leaves a trace in its log and exits non-zero on any violation.
 $(addprefix murphi-,$(MURPHI_MODELS)): murphi-%: $(MURPHI_DIR)/%.m
@@ -24,3 +25,7 @@ $(addprefix murphi-,$(MURPHI_MODELS)): murphi-%: $(MURPHI_DIR)/%.m
 	  grep -A2 'error trace for' $(MURPHI_OUT)/$*.log; grep 'not hit' $(MURPHI_OUT)/$*.log; \
 	  grep 'rules fired in' $(MURPHI_OUT)/$*.log; \
 	  if [ $$rc -ne 0 ]; then echo "FAIL $*: see $(MURPHI_OUT)/$*.log"; exit 1; fi; echo "PASS $*"
+
+# each channel model with one rule broken must report its violation
+murphi-mutants: $(MURPHI_DIR)/mutants.sh $(MURPHI_DIR)/mutants.txt $(MURPHI_DIR)/kd_kex_msg.m $(MURPHI_DIR)/kd_kex_pipe.m
+	CC=$(CC) $(MURPHI_DIR)/mutants.sh $(MURPHI_OUT)/mutants $(MURPHI_THREADS)
