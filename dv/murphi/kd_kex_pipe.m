@@ -181,6 +181,11 @@ var g: frame_t;
 begin
   n := r;
 
+  -- cover flags hold for one state only, so that they do not multiply the states
+  n.dr21 := false;
+  n.close_install := false;
+  n.zero_pass := false;
+
   -- zeroize: stop, clear and free everything at this edge
   if zz then
     n.nzero := n.nzero + 1;
@@ -383,7 +388,7 @@ begin
           error "a frame above the floor is refused with no job waiting";
         endif;
         if r.dfr_frame.key != 0 & r.dfr_frame.seq > r.floor then
-          n.dr21 := n.dr21 | r.lost_fcs[r.dfr_frame.key][r.dfr_frame.seq];
+          n.dr21 := r.lost_fcs[r.dfr_frame.key][r.dfr_frame.seq];
         endif;
         resolve(n);
         free_slot(n, s);
