@@ -1715,6 +1715,13 @@ its end and is installed in the same way, with a second hash-key job. A receive 
 ``ZEROIZE_BUSY`` is set waits until the zeroize is done. A transmit load is refused while a transmit
 message is committed (``QUEUED``, ``READY`` or ``WIRE``), so it never meets a transmit job.
 
+A receive load installs the floor it carries, even one below the present floor. Because a job that
+passes between the load and the install still raises the floor, and the install then writes the older
+value back, a reload of the key already held must be made with the channel quiet: software clears
+``RX_EN``, waits until no receive slot is ``QUEUED`` and ``ENGINE_BUSY`` is clear, reads
+``KEX_RX_FLOOR`` and gives that value with the load. Otherwise a copy of a message that passed in
+that window would pass again.
+
 For example, to start both directions with the first message numbered 1, software stages the transmit
 key, writes 1 to ``LOAD_CTR_LO`` and 0 to ``LOAD_CTR_HI`` and writes 0x00000804 to ``CMD``, then
 stages the receive key, writes 0 to both halves of ``LOAD_CTR`` and writes 0x00000904 to ``CMD``, and

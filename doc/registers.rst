@@ -719,8 +719,8 @@ the error goes into a later word again, so each insertion counts exactly once, h
 take to align. A double error waits until a single error inserted before it has been counted.
 
 The channel bits (23:19) act in ``pclk`` in the cycle in which the ``INJECT`` write is accepted, while
-the other bits of the same write take the handshake as usual. An accepted ``INJECT`` sets ``CMD_BUSY``
-whatever bits it carries. The channel's rules for these errors are in the specification's section on the key-exchange channel.
+the other bits of the same write take the handshake as usual. An ``INJECT`` that carries channel bits
+only starts no handshake and leaves ``CMD_BUSY`` clear, while one with any other bit sets it. The channel's rules for these errors are in the specification's section on the key-exchange channel.
 
 A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect when:
 

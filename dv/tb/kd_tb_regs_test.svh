@@ -1607,15 +1607,20 @@
     reg_write(is_a, REG_INJECT, 32'h0000_0603);
     await_idle(is_a, "an injection of four bits");
 
-    // The channel bits alone, each held in flight with clk stopped. They act in pclk, yet the
-    // write still sets CMD_BUSY and a second one meets it.
+    // The channel bits alone act in pclk and start no handshake, so with clk stopped CMD_BUSY stays
+    // clear and a second one is taken. With a datapath bit beside them the write is held as usual.
     for (int b = INJ_KEX_FIRST; b <= INJ_KEX_LAST; b++) begin
       stop_clk();
       reg_write(is_a, REG_INJECT, 32'h1 << b);
       get_status(is_a, status);
-      regs_check(status[20], $sformatf("%s: STATUS %08h after a channel injection of bit %0d, CMD_BUSY clear",
+      regs_check(!status[20], $sformatf("%s: STATUS %08h after a channel injection of bit %0d, CMD_BUSY set",
+                                        side(is_a), status, b));
+      reg_write(is_a, REG_INJECT, INJ_KEX_ALL);
+      reg_write(is_a, REG_INJECT, (32'h1 << b) | 32'h0000_0001);
+      get_status(is_a, status);
+      regs_check(status[20], $sformatf("%s: STATUS %08h after bits %0d and 0 together, CMD_BUSY clear",
                                        side(is_a), status, b));
-      expect_write_refused(is_a, REG_INJECT, INJ_KEX_ALL, 4'hF, "(CMD_BUSY after a channel injection)");
+      expect_write_refused(is_a, REG_INJECT, INJ_KEX_ALL, 4'hF, "(CMD_BUSY after a mixed injection)");
       start_clk();
       await_idle(is_a, $sformatf("the channel injection of bit %0d", b));
     end
