@@ -151,6 +151,134 @@ package kd_model_pkg;
     input int tcm_handle
   );
 
+  // key-exchange channel: wire constants and receive event kinds
+  localparam int KD_KEX_MAX_LEN = 256;
+  localparam int KD_KEX_MAX_WIRE = 576;
+  localparam int KD_KEX_TX_OK = 0;
+  localparam int KD_KEX_EV_FRAME = 0;
+  localparam int KD_KEX_EV_ACCEPTED = 1;
+  localparam int KD_KEX_EV_FCS = 2;
+  localparam int KD_KEX_EV_LEN = 3;
+  localparam int KD_KEX_EV_REPLAY = 4;
+  localparam int KD_KEX_EV_TAG = 5;
+  localparam int KD_KEX_EV_OVERRUN = 6;
+  localparam int KD_KEX_EV_ABORT = 7;
+  localparam int KD_KEX_EV_KINDS = 8;
+  localparam string KD_KEX_EV_NAME[KD_KEX_EV_KINDS] = '{
+      "frame", "accepted", "fcs", "length", "replay", "tag", "overrun", "abort"
+  };
+
+  // channel model, scalar arguments only: arrays go through the key, input and output buffers
+  import "DPI-C" function void kd_m_kex_put_key(
+    input int index,
+    input byte unsigned value
+  );
+  import "DPI-C" function void kd_m_kex_put(
+    input int index,
+    input byte unsigned value
+  );
+  import "DPI-C" function byte unsigned kd_m_kex_get(input int index);
+  import "DPI-C" function byte unsigned kd_m_kex_get_tag(input int index);
+  import "DPI-C" function int unsigned kd_m_kex_fcs(input int n);
+  import "DPI-C" function void kd_m_kex_hash_key();
+  import "DPI-C" function void kd_m_kex_seal(
+    input int unsigned id,
+    input longint unsigned seq,
+    input int msg_type,
+    input int len
+  );
+  import "DPI-C" function int kd_m_kex_open(
+    input int unsigned id,
+    input longint unsigned seq,
+    input int msg_type,
+    input int len
+  );
+  import "DPI-C" function int kd_m_kex_encode(
+    input int unsigned id,
+    input longint unsigned seq,
+    input int msg_type,
+    input int len,
+    input int inject_tag
+  );
+  import "DPI-C" function int kd_m_kex_stuff(input int n);
+  import "DPI-C" function void kd_m_kex_stuffing_plain(
+    input int unsigned id,
+    input longint unsigned seq,
+    input int msg_type,
+    input int len,
+    input int unsigned pattern
+  );
+  import "DPI-C" function int kd_m_kex_tx_new();
+  import "DPI-C" function void kd_m_kex_tx_reset(input int handle);
+  import "DPI-C" function void kd_m_kex_tx_set_id(
+    input int handle,
+    input int unsigned id
+  );
+  import "DPI-C" function void kd_m_kex_tx_load_key(
+    input int handle,
+    input longint unsigned seq
+  );
+  import "DPI-C" function void kd_m_kex_tx_zeroize(input int handle);
+  import "DPI-C" function longint unsigned kd_m_kex_tx_seq(input int handle);
+  import "DPI-C" function int kd_m_kex_tx_send(
+    input int handle,
+    input int msg_type,
+    input int len,
+    input int inject_tag
+  );
+  import "DPI-C" function int kd_m_kex_tx_queued(input int handle);
+  import "DPI-C" function byte unsigned kd_m_kex_tx_byte(input int handle);
+  import "DPI-C" function int kd_m_kex_rx_new();
+  import "DPI-C" function void kd_m_kex_rx_reset(input int handle);
+  import "DPI-C" function void kd_m_kex_rx_set_id(
+    input int handle,
+    input int unsigned id
+  );
+  import "DPI-C" function void kd_m_kex_rx_load_key(
+    input int handle,
+    input longint unsigned floor
+  );
+  import "DPI-C" function void kd_m_kex_rx_zeroize(input int handle);
+  import "DPI-C" function longint unsigned kd_m_kex_rx_floor(input int handle);
+  import "DPI-C" function void kd_m_kex_rx_set_slots(
+    input int handle,
+    input int free_slots
+  );
+  import "DPI-C" function void kd_m_kex_rx_release(input int handle);
+  import "DPI-C" function void kd_m_kex_rx_byte(
+    input int handle,
+    input byte unsigned value
+  );
+  import "DPI-C" function void kd_m_kex_rx_word(
+    input int handle,
+    input int unsigned word,
+    input int gap
+  );
+  import "DPI-C" function int kd_m_kex_rx_in_frame(input int handle);
+  import "DPI-C" function int kd_m_kex_rx_next(input int handle);
+  import "DPI-C" function int kd_m_kex_rx_pending(input int handle);
+  import "DPI-C" function int kd_m_kex_rx_ev_type(input int handle);
+  import "DPI-C" function int kd_m_kex_rx_ev_len(input int handle);
+  import "DPI-C" function longint unsigned kd_m_kex_rx_ev_seq(input int handle);
+  import "DPI-C" function byte unsigned kd_m_kex_rx_ev_data(
+    input int handle,
+    input int index
+  );
+  import "DPI-C" function byte unsigned kd_m_kex_rx_ev_tag(
+    input int handle,
+    input int index
+  );
+  import "DPI-C" function int kd_m_kex_rx_ev_raw_len(input int handle);
+  import "DPI-C" function byte unsigned kd_m_kex_rx_ev_raw(
+    input int handle,
+    input int index
+  );
+  import "DPI-C" function longint kd_m_kex_rx_ev_at(input int handle);
+  import "DPI-C" function longint kd_m_kex_rx_count(
+    input int handle,
+    input int kind
+  );
+
   // Builds that define KD_DPI_FIXED get the same functions with fixed-size
   // arrays underneath, because Verilator rejects open arrays in an import.
 `ifdef KD_DPI_FIXED

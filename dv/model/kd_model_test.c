@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "kd_model.h"
+#include "kd_model_kex.h"
 
 static int failures;
 static int checks;
@@ -1194,6 +1195,293 @@ static void test_assoc(void)
           "forged header in Sync: %d %d %d %d", v[0], v[1], v[2], v[3]);
 }
 
+/* channel: FCS, GCM against the own GHASH, stuffing, framer and receive rules */
+static void kex_dense(uint8_t *p, int n)
+{
+    for (int i = 0; i < n; i++) {
+        uint32_t r = rng();
+        p[i] = (r & 3) == 0 ? (uint8_t)(r >> 8) : (r & 1) ? KD_KEX_FLAG : KD_KEX_ESC;
+    }
+}
+
+static long long kex_fed;
+
+static void kex_feed(int rx, const uint8_t *p, int n)
+{
+    for (int i = 0; i < n; i++)
+        kd_kex_rx_byte(rx, p[i]);
+    kex_fed += n;
+}
+
+static int kex_expect(int rx, int kind, long long at, const char *what)
+{
+    int got = kd_kex_rx_next(rx);
+    CHECK(got == kind, "%s: event %d, expected %d", what, got, kind);
+    if (got == kind && at >= 0)
+        CHECK(kd_kex_rx_ev_at(rx) == at, "%s: at byte %lld, expected %lld", what,
+              kd_kex_rx_ev_at(rx), at);
+    return got == kind;
+}
+
+static void test_kex_primitives(void)
+{
+    const uint8_t check[] = "123456789";
+    CHECK(kd_kex_fcs(check, 9) == 0xCBF43926u, "FCS-32 of 123456789: %08x", kd_kex_fcs(check, 9));
+
+    uint8_t key[32], plain[256], cipher[256], again[256], tag[16], hdr[12], h[16], mask[16];
+    uint8_t frame[KD_KEX_MAX_FRAME], wire[KD_KEX_MAX_WIRE];
+    static const int lengths[] = {1, 15, 16, 17, 255, 256};
+    for (unsigned k = 0; k < sizeof lengths / sizeof lengths[0]; k++) {
+        int len = lengths[k];
+        uint32_t id = rng();
+        uint64_t seq = (uint64_t)rng() << 32 | rng();
+        int type = rng() & 0xFF;
+        fill_random(key, 32);
+        kex_dense(plain, len);
+
+        kd_kex_seal(key, id, seq, type, plain, len, cipher, tag);
+        kd_kex_header(type, len, seq, hdr);
+        kd_kex_hash_key(key, h);
+        kd_ghash(h, hdr, 12, cipher, len, mask);
+        uint8_t j0[16];
+        kd_gcm_keystream(key, id, seq, 1, j0);
+        for (int i = 0; i < 16; i++)
+            mask[i] ^= j0[i];
+        CHECK(memcmp(mask, tag, 16) == 0, "channel tag of %d bytes differs from GHASH", len);
+
+        uint8_t ks[16];
+        kd_gcm_keystream(key, id, seq, 2, ks);
+        int ks_ok = 1;
+        for (int i = 0; i < (len < 16 ? len : 16); i++)
+            ks_ok &= cipher[i] == (plain[i] ^ ks[i]);
+        CHECK(ks_ok, "channel ciphertext of %d bytes does not start with counter 2", len);
+
+        CHECK(kd_kex_open(key, id, seq, type, cipher, len, tag, again) &&
+                  memcmp(again, plain, len) == 0,
+              "channel open of %d bytes", len);
+        tag[0] ^= 1;
+        CHECK(!kd_kex_open(key, id, seq, type, cipher, len, tag, again),
+              "channel open of %d bytes with a bad tag passed", len);
+        tag[0] ^= 1;
+
+        int n = kd_kex_build_frame(type, seq, cipher, len, tag, frame);
+        CHECK(n == 12 + len + 20, "frame of %d bytes is %d long", len, n);
+        uint32_t fcs = KD_KEX_FCS_INIT;
+        for (int i = 0; i < n; i++)
+            fcs = kd_kex_fcs_step(fcs, frame[i]);
+        CHECK(fcs == KD_KEX_FCS_GOOD, "FCS residue %08x", fcs);
+
+        int specials = 0;
+        for (int i = 0; i < n; i++)
+            specials += frame[i] == KD_KEX_FLAG || frame[i] == KD_KEX_ESC;
+        int w = kd_kex_stuff(frame, n, wire);
+        int no_flag = 1;
+        for (int i = 0; i < w; i++)
+            no_flag &= wire[i] != KD_KEX_FLAG;
+        CHECK(w == n + specials && no_flag, "stuffing of %d bytes: %d on the wire", n, w);
+        uint8_t encoded[KD_KEX_MAX_WIRE];
+        uint8_t dense_plain[256];
+        kd_kex_stuffing_plain(key, id, seq, type, len, 0x0F0F0F0Fu, dense_plain);
+        kd_kex_seal(key, id, seq, type, dense_plain, len, again, tag);
+        int dense_ok = 1;
+        for (int i = 0; i < len; i++)
+            dense_ok &= again[i] == (((0x0F0F0F0Fu >> (i % 32)) & 1) ? KD_KEX_FLAG : KD_KEX_ESC);
+        CHECK(dense_ok, "stuffing plaintext of %d bytes", len);
+        kd_kex_seal(key, id, seq, type, plain, len, cipher, tag);
+        CHECK(kd_kex_encode(key, id, seq, type, plain, len, 0, encoded) == w &&
+                  memcmp(encoded, wire, w) == 0,
+              "encode of %d bytes differs from frame and stuffing", len);
+    }
+}
+
+static void test_kex_link(void)
+{
+    uint8_t key[32], plain[4][256];
+    static const int lengths[4] = {17, 256, 1, 40};
+    fill_random(key, 32);
+    int tx = kd_kex_tx_new();
+    int rx = kd_kex_rx_new();
+    kd_kex_tx_set_id(tx, 0x11223344);
+    kd_kex_rx_set_id(rx, 0x11223344);
+    CHECK(kd_kex_tx_send(tx, 1, plain[0], 4, 0) == KD_KEX_TX_NO_KEY, "send without a key");
+    kd_kex_tx_load_key(tx, key, 5);
+    kd_kex_rx_load_key(rx, key, 4);
+    for (int m = 0; m < 4; m++) {
+        kex_dense(plain[m], lengths[m]);
+        CHECK(kd_kex_tx_send(tx, 0x40 + m, plain[m], lengths[m], 0) == KD_KEX_TX_OK, "send %d", m);
+    }
+    CHECK(kd_kex_tx_send(tx, 1, plain[0], 4, 0) == KD_KEX_TX_QUEUE_FULL, "send to a full queue");
+    CHECK(kd_kex_tx_seq(tx) == 9, "sequence number after four sends");
+
+    /* a full queue leaves exactly one flag between messages */
+    int flags_between = 0, runs = 0, run = 0, started = 0;
+    for (int i = 0; i < 4000; i++) {
+        uint8_t b = kd_kex_tx_byte(tx);
+        kd_kex_rx_byte(rx, b);
+        if (b == KD_KEX_FLAG) {
+            run++;
+        } else {
+            if (started && run) {
+                runs++;
+                flags_between += run;
+            }
+            started = 1;
+            run = 0;
+        }
+    }
+    CHECK(runs == 3 && flags_between == 3, "flags between queued messages: %d in %d gaps",
+          flags_between, runs);
+    for (int m = 0; m < 4; m++) {
+        if (!kex_expect(rx, KD_KEX_EV_ACCEPTED, -1, "link message"))
+            continue;
+        int ok = kd_kex_rx_ev_len(rx) == lengths[m] && kd_kex_rx_ev_type(rx) == 0x40 + m &&
+                 kd_kex_rx_ev_seq(rx) == (uint64_t)(5 + m);
+        for (int i = 0; i < lengths[m]; i++)
+            ok &= kd_kex_rx_ev_data(rx, i) == plain[m][i];
+        CHECK(ok, "link message %d differs", m);
+    }
+    CHECK(kd_kex_rx_next(rx) == -1 && kd_kex_rx_floor(rx) == 8, "link end, floor %llu",
+          (unsigned long long)kd_kex_rx_floor(rx));
+
+    /* the last frame again is a replay, a corrupted tag a tag drop */
+    uint8_t wire[KD_KEX_MAX_WIRE];
+    int w = kd_kex_encode(key, 0x11223344, 8, 0x43, plain[3], 40, 0, wire);
+    uint8_t flag = KD_KEX_FLAG;
+    kex_feed(rx, wire, w);
+    kex_feed(rx, &flag, 1);
+    kex_expect(rx, KD_KEX_EV_REPLAY, -1, "replay");
+    w = kd_kex_encode(key, 0x11223344, 9, 0x43, plain[3], 40, 1, wire);
+    kex_feed(rx, wire, w);
+    kex_feed(rx, &flag, 1);
+    kex_expect(rx, KD_KEX_EV_TAG, -1, "inserted tag error");
+    CHECK(kd_kex_rx_floor(rx) == 8, "floor moved on a failed tag");
+
+    kd_kex_tx_zeroize(tx);
+    CHECK(kd_kex_tx_send(tx, 1, plain[0], 4, 0) == KD_KEX_TX_NO_KEY, "send after zeroize");
+    kd_kex_tx_load_key(tx, key, UINT64_MAX - 1);
+    CHECK(kd_kex_tx_send(tx, 1, plain[0], 4, 0) == KD_KEX_TX_OK, "send at all ones less one");
+    CHECK(kd_kex_tx_send(tx, 1, plain[0], 4, 0) == KD_KEX_TX_SEQ_END, "send at all ones");
+}
+
+static void test_kex_drops(void)
+{
+    uint8_t key[32], plain[32], wire[KD_KEX_MAX_WIRE], frame[KD_KEX_MAX_FRAME];
+    uint8_t cipher[32], tag[16];
+    fill_random(key, 32);
+    fill_random(plain, 32);
+    kex_fed = 0;
+    int rx = kd_kex_rx_new();
+    const uint8_t flag = KD_KEX_FLAG;
+    long long start;
+
+    /* idle, two flags, a short frame */
+    for (int i = 0; i < 8; i++)
+        kex_feed(rx, &flag, 1);
+    CHECK(kd_kex_rx_next(rx) == -1, "flags alone gave an event");
+    const uint8_t shorty[5] = {1, 0, 0, 4, KD_KEX_FLAG};
+    start = kex_fed;
+    kex_feed(rx, shorty, 5);
+    kex_expect(rx, KD_KEX_EV_LEN, start + 4, "five bytes");
+
+    /* length 0 and 257, counted at byte 3 */
+    const uint8_t zero_len[6] = {1, 0, 0, 0, 9, 9};
+    start = kex_fed;
+    kex_feed(rx, zero_len, 6);
+    kex_expect(rx, KD_KEX_EV_LEN, start + 3, "length 0");
+    kex_feed(rx, &flag, 1);
+    const uint8_t long_len[4] = {1, 0, 1, 1};
+    start = kex_fed;
+    kex_feed(rx, long_len, 4);
+    kex_expect(rx, KD_KEX_EV_LEN, start + 3, "length 257");
+    kex_feed(rx, &flag, 1);
+
+    /* a good frame with one more byte before its flag, then the same closed early */
+    kd_kex_seal(key, 7, 3, 2, plain, 20, cipher, tag);
+    int n = kd_kex_build_frame(2, 3, cipher, 20, tag, frame);
+    int w = kd_kex_stuff(frame, n, wire);
+    start = kex_fed;
+    kex_feed(rx, wire, w);
+    const uint8_t extra[2] = {0x55, KD_KEX_FLAG};
+    kex_feed(rx, extra, 2);
+    kex_expect(rx, KD_KEX_EV_LEN, start + w, "one byte too many");
+    start = kex_fed;
+    kex_feed(rx, wire, w - 1);
+    kex_feed(rx, &flag, 1);
+    int early_kind = wire[w - 2] == KD_KEX_ESC ? KD_KEX_EV_ABORT : KD_KEX_EV_LEN;
+    kex_expect(rx, early_kind, start + w - 1, "closed one byte early");
+
+    /* bad FCS, then good frames with no key */
+    frame[n - 1] ^= 0x01;
+    w = kd_kex_stuff(frame, n, wire);
+    start = kex_fed;
+    kex_feed(rx, wire, w);
+    kex_feed(rx, &flag, 1);
+    kex_expect(rx, KD_KEX_EV_FCS, start + w, "bad FCS");
+    frame[n - 1] ^= 0x01;
+    w = kd_kex_stuff(frame, n, wire);
+    start = kex_fed;
+    kex_feed(rx, wire, w);
+    kex_feed(rx, &flag, 1);
+    if (kex_expect(rx, KD_KEX_EV_FRAME, start + w, "frame without a key")) {
+        int ok = kd_kex_rx_ev_raw_len(rx) == w + 1;
+        for (int i = 0; ok && i < w; i++)
+            ok &= kd_kex_rx_ev_raw(rx, i) == wire[i];
+        CHECK(ok, "raw bytes of a frame");
+        CHECK(kd_kex_rx_ev_data(rx, 0) == cipher[0] && kd_kex_rx_ev_seq(rx) == 3,
+              "ciphertext and sequence number of a frame");
+    }
+
+    /* abort and gap inside a frame and outside */
+    const uint8_t abort_seq[2] = {KD_KEX_ESC, KD_KEX_FLAG};
+    const uint8_t plain_start[10] = {1, 0, 0, 16, 1, 2, 3, 4, 5, 6};
+    start = kex_fed;
+    kex_feed(rx, plain_start, 10);
+    kex_feed(rx, abort_seq, 2);
+    kex_expect(rx, KD_KEX_EV_ABORT, start + 11, "abort in a frame");
+    kex_feed(rx, abort_seq, 2);
+    CHECK(kd_kex_rx_next(rx) == -1, "abort outside a frame was counted");
+    kd_kex_rx_word(rx, 0x01000010, 0);
+    kd_kex_rx_word(rx, 0, 1);
+    kex_expect(rx, KD_KEX_EV_ABORT, -1, "gap in a frame");
+    kd_kex_rx_word(rx, 0x7E7E7E7E, 0);
+    kd_kex_rx_word(rx, 0, 1);
+    kd_kex_rx_word(rx, 0x01000010, 0);
+    kd_kex_rx_word(rx, 0x7E7E7E7E, 0);
+    CHECK(kd_kex_rx_next(rx) == -1, "gap outside a frame, then bytes before a flag, counted");
+
+    /* a 300-byte run without a flag ends at the byte past the header's length */
+    uint8_t run[300];
+    memcpy(run, frame, 4);
+    for (int i = 4; i < 300; i++)
+        run[i] = (uint8_t)(0x30 + i % 7);
+    kex_feed(rx, run, 300);
+    kex_expect(rx, KD_KEX_EV_LEN, -1, "300 bytes without a flag");
+    CHECK(kd_kex_rx_next(rx) == -1, "300-byte run counted twice");
+    kex_feed(rx, &flag, 1);
+
+    /* slots: a held message, an overrun whatever its faults, a release */
+    kd_kex_rx_load_key(rx, key, 0);
+    kd_kex_rx_set_id(rx, 7);
+    kd_kex_rx_set_slots(rx, 1);
+    w = kd_kex_stuff(frame, n, wire);
+    kex_feed(rx, wire, w);
+    kex_feed(rx, &flag, 1);
+    kex_expect(rx, KD_KEX_EV_ACCEPTED, -1, "first message into the one slot");
+    kex_feed(rx, zero_len, 4);
+    kex_feed(rx, &flag, 1);
+    kex_expect(rx, KD_KEX_EV_OVERRUN, -1, "bad length with no slot");
+    CHECK(kd_kex_rx_count(rx, KD_KEX_EV_LEN) == 5 + (early_kind == KD_KEX_EV_LEN),
+          "length drops %lld",
+          kd_kex_rx_count(rx, KD_KEX_EV_LEN));
+    kd_kex_rx_release(rx);
+    kd_kex_seal(key, 7, 4, 2, plain, 20, cipher, tag);
+    n = kd_kex_build_frame(2, 4, cipher, 20, tag, frame);
+    w = kd_kex_stuff(frame, n, wire);
+    kex_feed(rx, wire, w);
+    kex_feed(rx, &flag, 1);
+    kex_expect(rx, KD_KEX_EV_ACCEPTED, -1, "message after a release");
+}
+
 /* vectors for the Python cross-checks */
 static void write_vectors(const char *dir)
 {
@@ -1276,6 +1564,33 @@ static void write_vectors(const char *dir)
         fwrite(client, 1, KD_M_FRAME_BYTES, out);
         fwrite(otu, 1, KD_M_FRAME_BYTES, out);
     }
+    /* channel messages with dense flag and escape bytes, through kd_kex_encode */
+    out = open_out(dir, "kex_vectors.txt");
+    static const int kex_lengths[] = {1, 15, 16, 17, 255, 256};
+    for (unsigned k = 0; k < sizeof kex_lengths / sizeof kex_lengths[0]; k++) {
+        uint8_t kex_plain[256], kex_cipher[256], kex_tag[16], wire[KD_KEX_MAX_WIRE];
+        int len = kex_lengths[k];
+        uint32_t id = rng();
+        uint64_t seq = (uint64_t)rng() << 32 | rng();
+        int type = rng() & 0xFF;
+        fill_random(key, 32);
+        if (k & 1)
+            kd_kex_stuffing_plain(key, id, seq, type, len, rng(), kex_plain);
+        else
+            kex_dense(kex_plain, len);
+        kd_kex_seal(key, id, seq, type, kex_plain, len, kex_cipher, kex_tag);
+        int w = kd_kex_encode(key, id, seq, type, kex_plain, len, k == 2, wire);
+        write_hex(out, key, 32);
+        fprintf(out, " %08x %016llx %02x %d ", id, (unsigned long long)seq, type, k == 2);
+        write_hex(out, kex_plain, len);
+        fputc(' ', out);
+        write_hex(out, kex_cipher, len);
+        fputc(' ', out);
+        write_hex(out, kex_tag, 16);
+        fputc(' ', out);
+        write_hex(out, wire, w);
+        fputc('\n', out);
+    }
     fclose(out);
 }
 
@@ -1295,6 +1610,9 @@ int main(int argc, char **argv)
     test_tcm_link();
     test_tcm_delay();
     test_tti();
+    test_kex_primitives();
+    test_kex_link();
+    test_kex_drops();
 
     if (argc == 3 && strcmp(argv[1], "--vectors") == 0)
         write_vectors(argv[2]);

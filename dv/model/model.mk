@@ -3,8 +3,9 @@
 MODEL_DIR := dv/model
 MODEL_SRC := $(MODEL_DIR)/kd_model_rs.c $(MODEL_DIR)/kd_model_gcm.c \
              $(MODEL_DIR)/kd_model_line.c $(MODEL_DIR)/kd_model_otn.c \
-             $(MODEL_DIR)/kd_model_tcm.c
-MODEL_HDR := $(MODEL_DIR)/kd_model.h
+             $(MODEL_DIR)/kd_model_tcm.c $(MODEL_DIR)/kd_model_kex.c \
+             $(MODEL_DIR)/kd_model_kex_dpi.c
+MODEL_HDR := $(MODEL_DIR)/kd_model.h $(MODEL_DIR)/kd_model_kex.h
 MODEL_CFLAGS := -O2 -fPIC -std=gnu11 -Wall -Wextra -Werror -I$(MODEL_DIR) -I/opt/rtl/include/ieee1800
 MODEL_TEST := $(BUILD)/model/kd_model_test
 

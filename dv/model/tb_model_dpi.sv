@@ -192,6 +192,56 @@ module tb_model_dpi;
     kd_m_tx_attach_tcm(tx, -1);
     kd_m_rx_attach_tcm(rx, -1);
 
+    // channel message, tag and ciphertext from the cryptography package, then through the models
+    for (int i = 0; i < 32; i++) kd_m_kex_put_key(i, 8'h3c);
+    for (int i = 0; i < 17; i++) kd_m_kex_put(i, byte'(i));
+    kd_m_kex_seal(32'h89abcdef, 64'hf102030405060708, 8'h42, 17);
+    from_hex("4b63dc857d00ecb4f814844e2b24c2e50b", want);
+    foreach (want[i]) out[i % 16] = kd_m_kex_get(i);
+    expect_true("kex ciphertext", kd_m_kex_get(0) == want[0] && kd_m_kex_get(16) == want[16]);
+    from_hex("95071b33d8e35a38ae7aaf2a721ec818", want);
+    foreach (out[i]) out[i] = kd_m_kex_get_tag(i);
+    expect_bytes("kex tag", out, want);
+    for (int i = 0; i < 17; i++) kd_m_kex_put(i, byte'(i));
+    count = kd_m_kex_encode(32'h89abcdef, 64'hf102030405060708, 8'h42, 17, 0);
+    expect_true($sformatf("kex wire length %0d, FCS %02x%02x%02x%02x", count, kd_m_kex_get(count - 4),
+                          kd_m_kex_get(count - 3), kd_m_kex_get(count - 2), kd_m_kex_get(count - 1)),
+                count == 50 && kd_m_kex_get(46) == 8'h4f && kd_m_kex_get(49) == 8'h95);
+    for (int i = 0; i < 9; i++) kd_m_kex_put(i, byte'("123456789" >> (8 * (8 - i))));
+    expect_true("kex fcs", kd_m_kex_fcs(9) == 32'hcbf43926);
+    tx = kd_m_kex_tx_new();
+    rx = kd_m_kex_rx_new();
+    kd_m_kex_tx_set_id(tx, 32'h89abcdef);
+    kd_m_kex_rx_set_id(rx, 32'h89abcdef);
+    kd_m_kex_tx_load_key(tx, 64'hf102030405060707);
+    kd_m_kex_rx_load_key(rx, 64'hf102030405060706);
+    kd_m_kex_rx_set_slots(rx, 4);
+    for (int i = 0; i < 17; i++) kd_m_kex_put(i, byte'(i));
+    expect_true("kex send", kd_m_kex_tx_send(tx, 8'h42, 17, 0) == KD_KEX_TX_OK &&
+                kd_m_kex_tx_seq(tx) == 64'hf102030405060708 && kd_m_kex_tx_queued(tx) == 1);
+    for (int i = 0; i < 80; i++) kd_m_kex_rx_byte(rx, kd_m_kex_tx_byte(tx));
+    expect_true("kex receive", kd_m_kex_rx_pending(rx) == 1 &&
+                kd_m_kex_rx_next(rx) == KD_KEX_EV_ACCEPTED && kd_m_kex_rx_ev_len(rx) == 17 &&
+                kd_m_kex_rx_ev_type(rx) == 8'h42 && kd_m_kex_rx_ev_data(rx, 16) == 16 &&
+                kd_m_kex_rx_ev_seq(rx) == 64'hf102030405060707 &&
+                kd_m_kex_rx_ev_tag(rx, 0) != kd_m_kex_rx_ev_tag(rx, 1) &&
+                kd_m_kex_rx_ev_raw_len(rx) >= 50 && kd_m_kex_rx_ev_raw(rx, 0) == 8'h42 &&
+                kd_m_kex_rx_ev_at(rx) > 0 && kd_m_kex_rx_floor(rx) == 64'hf102030405060707);
+    kd_m_kex_rx_word(rx, 32'h42000011, 0);
+    expect_true("kex in frame", kd_m_kex_rx_in_frame(rx) == 1);
+    kd_m_kex_rx_word(rx, 0, 1);
+    expect_true("kex gap", kd_m_kex_rx_next(rx) == KD_KEX_EV_ABORT &&
+                kd_m_kex_rx_count(rx, KD_KEX_EV_ABORT) == 1);
+    kd_m_kex_rx_release(rx);
+    kd_m_kex_hash_key();
+    kd_m_kex_stuffing_plain(32'h89abcdef, 64'h1, 8'h42, 4, 32'h5);
+    count = kd_m_kex_stuff(0);
+    expect_true("kex open", kd_m_kex_open(32'h89abcdef, 64'h1, 8'h42, 1) == 0);
+    kd_m_kex_tx_zeroize(tx);
+    kd_m_kex_rx_zeroize(rx);
+    kd_m_kex_tx_reset(tx);
+    kd_m_kex_rx_reset(rx);
+
     if (errors == 0) $display("KD-PASS model DPI");
     $finish;
   end

@@ -4,6 +4,7 @@
 import argparse
 import pathlib
 import sys
+import zlib
 
 import galois
 import numpy as np
@@ -163,6 +164,48 @@ def check_tx(tally, path, rso):
     tally.check(checked >= 3, f"only {checked} SMFs verified")
 
 
+def unstuff(wire):
+    out = bytearray()
+    escape = False
+    for byte in wire:
+        if escape:
+            out.append(byte ^ 0x20)
+            escape = False
+        elif byte == 0x7D:
+            escape = True
+        else:
+            out.append(byte)
+    return bytes(out), escape
+
+
+def check_kex(tally, path):
+    lengths = []
+    for number, line in enumerate(path.read_text().splitlines()):
+        key, ident, seq, kind, inject, plain, cipher, tag, wire = line.split()
+        plain, cipher, tag, wire = (bytes.fromhex(x) for x in (plain, cipher, tag, wire))
+        where = f"channel sample {number} ({len(plain)} bytes)"
+        header = bytes([int(kind, 16), 0]) + len(plain).to_bytes(2, "big") + bytes.fromhex(seq)
+        sealed = AESGCM(bytes.fromhex(key)).encrypt(bytes.fromhex(ident + seq), plain, header)
+        tally.check(sealed[:-16] == cipher, where + ": ciphertext")
+        tally.check(sealed[-16:] == tag, where + ": tag")
+
+        # the wire: no flag, escapes only for 0x7E and 0x7D, header, ciphertext, tag, FCS
+        frame, dangling = unstuff(wire)
+        tally.check(0x7E not in wire and not dangling, where + ": flag or open escape on the wire")
+        restuffed = b"".join(bytes([0x7D, b ^ 0x20]) if b in (0x7E, 0x7D) else bytes([b])
+                             for b in frame)
+        tally.check(restuffed == wire, where + ": stuffing")
+        sent_tag = bytes([tag[0] ^ int(inject)]) + tag[1:]
+        body = header + cipher + sent_tag
+        tally.check(frame[:-4] == body, where + ": frame body")
+        fcs = zlib.crc32(body).to_bytes(4, "little")
+        tally.check(frame[-4:] == fcs, where + ": FCS-32")
+        tally.check(zlib.crc32(frame) ^ 0xFFFFFFFF == 0xDEBB20E3, where + ": FCS residue")
+        lengths.append(len(plain))
+        print(f"kex: sample {number}, {len(plain)} bytes, {len(wire)} on the wire, tag {tag.hex()}")
+    tally.check(sorted(lengths) == [1, 15, 16, 17, 255, 256], f"channel lengths {lengths}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("vectors", type=pathlib.Path)
@@ -172,6 +215,7 @@ def main():
     rso = check_rs(tally, args.vectors / "rs_vectors.txt")
     check_gcm(tally, args.vectors / "gcm_vectors.txt")
     check_tx(tally, args.vectors / "tx_frames.bin", rso)
+    check_kex(tally, args.vectors / "kex_vectors.txt")
 
     print(f"{tally.passed} passed, {tally.failed} failed")
     if tally.failed or not tally.passed:
