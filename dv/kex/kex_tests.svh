@@ -600,6 +600,13 @@
     // -------------------------------------------------------------------------------------------
     // DR-27 and single errors: injected errors in both slot RAMs
 
+    task wait_on_wire(input int e);
+      logic [31:0] s;
+      longint unsigned start_cycle = cycle;
+      do sw.status(e, s); while (!s[KD_KEX_ST_TX_ON_WIRE] && cycle - start_cycle < 20000);
+      check(s[KD_KEX_ST_TX_ON_WIRE], $sformatf("%s: TX_ON_WIRE never set", end_name(e)));
+    endtask
+
     task wait_rx_pos(input int r, input int pos);
       longint unsigned start_cycle = cycle;
       while (!(rx_open[r] && rx_frame_bytes[r] >= pos) && cycle - start_cycle < 200000) @(posedge pclk);
@@ -612,7 +619,7 @@
 
       // double error in a committed slot that waits behind a message on the wire
       sw.send_new(0, 256, 0, big);
-      do sw.status(0, s); while (!s[KD_KEX_ST_TX_ON_WIRE]);
+      wait_on_wire(0);
       sw.send_new(0, 64, 0, m);
       sw.pulse(0, "inj_tx_double");
       m.lose_ok = 1;
@@ -627,7 +634,7 @@
 
       // single error in a committed slot: corrected once by the framer
       sw.send_new(0, 256, 0, big);
-      do sw.status(0, s); while (!s[KD_KEX_ST_TX_ON_WIRE]);
+      wait_on_wire(0);
       sw.send_new(0, 64, 1, m);
       sw.pulse(0, "inj_tx_single");
       drain("ecc transmit single");
@@ -1115,13 +1122,8 @@
       wait_mid_message(0);
       while (!rx_open[1]) @(posedge pclk);
       first_access_after_reset(1, "reset at the receiver");
-      m_tx_id[1] = 0;
-      m_rx_id[1] = 0;
       drain("reset at the receiver");
-      sw.wr(1, KD_KEX_RX_ID, m_tx_id[0]);
-      sw.wr(1, KD_KEX_TX_ID, m_rx_id[0]);
-      m_rx_id[1] = m_tx_id[0];
-      m_tx_id[1] = m_rx_id[0];
+      sw.set_ids(1, m_rx_id[0], m_tx_id[0]);
       // software restarts above where the sender stands
       sw.rd_check(0, KD_KEX_TX_SEQ_LO, m_tx_seq[0][31:0], "sender's sequence number");
       sw.load_keys(0, m_tx_seq[0], m_tx_seq[0] - 1);
@@ -1136,10 +1138,8 @@
       wait_mid_message(0);
       a_seq = m_tx_seq[0];
       first_access_after_reset(0, "reset at the sender");
-      sw.wr(0, KD_KEX_TX_ID, m_rx_id[1]);
-      sw.wr(0, KD_KEX_RX_ID, m_tx_id[1]);
-      m_tx_id[0] = m_rx_id[1];
-      m_rx_id[0] = m_tx_id[1];
+      wait_line_quiet(0);
+      sw.set_ids(0, m_rx_id[1], m_tx_id[1]);
       check_seq(1, "far end after the sender's reset");
       sw.load_keys(0, model_floor(0) + 1, model_floor(0));
       sw.load_keys(1, m_tx_seq[1], m_tx_seq[1] - 1);

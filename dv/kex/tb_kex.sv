@@ -473,7 +473,7 @@ module tb_kex;
         alarm_must[d][KD_KEX_AL_TX_FREED] = 1'b1;
         checks++;
         // a message sent well before the previous one closed follows it after one flag
-        if (last_close[d] != 0 && m.sent_at + 8 * JOB_BUDGET < last_close[d]) begin
+        if (last_close[d] != 0 && m.sent_at + 3 * JOB_BUDGET < last_close[d]) begin
           flag_checks++;
           check(frame_flags_before[d] == 0, $sformatf(
                 "%s: %0d idle flags before message seq %0d, which was ready when the one before closed",
@@ -749,7 +749,6 @@ module tb_kex;
       for (int k = 0; k < 32; k++) key[k] = 8'($urandom);
       key_load(e, 0, key, tx_seq, refused);
       check(!refused, $sformatf("%s: transmit key load refused", end_name(e)));
-      for (int k = 0; k < 32; k++) key[k] = 8'($urandom);
       key_load(1 - e, 1, key, floor, refused);
       wait_status_clear(e, 32'h1 << KD_KEX_ST_TX_KEY_BUSY, 2 * JOB_BUDGET, "TX_KEY_BUSY", waited);
       wait_status_clear(1 - e, 32'h1 << KD_KEX_ST_RX_KEY_BUSY, 3 * JOB_BUDGET, "RX_KEY_BUSY",
