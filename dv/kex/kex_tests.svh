@@ -184,6 +184,12 @@
         fill_payload(m.plain, len, pass);
         sw.send(0, m, accepted);
         sent = cycle - 1;
+        // the job is queued from the cycle after the send, and the status has no lag
+        sw.status(0, s);
+        check(s[KD_KEX_ST_ENGINE_BUSY] && s[6:4] == 1, $sformatf(
+              "budget: STATUS %08x %0d cycles after an accepted send, ENGINE_BUSY and TX_QUEUED 1 expected",
+              s, cycle - sent));
+        while (!s[KD_KEX_ST_ENGINE_BUSY] && cycle - sent < 100) sw.status(0, s);
         do sw.status(0, s); while (s[KD_KEX_ST_ENGINE_BUSY] && cycle - sent < 5000);
         done = cycle;
         $display("budget: %0d-byte transmit job, send to ENGINE_BUSY clear in %0d cycles", len,
@@ -337,7 +343,8 @@
       sw.rd(0, KD_KEX_SLOTS, slots, err);
       for (int k = 0; k < 4; k++) begin
         check(slots[4*k+:3] inside {KD_KEX_TX_QUEUED, KD_KEX_TX_READY, KD_KEX_TX_WIRE}, $sformatf(
-              "nofill: transmit slot %0d in state %0d with four messages queued", k, slots[4*k+:3]));
+              "nofill: SLOTS %08x, transmit slot %0d in state %0d with four messages queued", slots,
+              k, slots[4*k+:3]));
       end
       sw.status(0, s);
       check(s[6:4] == 4, $sformatf("nofill: TX_QUEUED %0d, expected 4", s[6:4]));
@@ -471,7 +478,6 @@
       sw.rd_check(e, KD_KEX_TX_ID, m_tx_id[e], {what, ", TX_ID kept"});
       sw.rd_check(e, KD_KEX_RX_ID, m_rx_id[e], {what, ", RX_ID kept"});
       sw.rd_check(e, KD_KEX_IRQ_EN, m_irq_en[e], {what, ", IRQ_EN kept"});
-      sw.wr(e, KD_KEX_TX_DATA, 32'h1234_5678);
       sw.refused_write(e, KD_KEX_SEND, 32'h0000_0001, 4'hF, 1, "send with no key after zeroize");
     endtask
 
@@ -479,8 +485,9 @@
     // running, as key drops
     int wiped;
 
-    task zeroize_end(input int e);
-      sw.pulse(e, "zeroize");
+    task zeroize_end(input int e, input bit by_register = 0);
+      if (by_register) sw.wr(e, KD_KEX_CMD, CMD_ZEROIZE);
+      else sw.pulse(e, "zeroize");
       while (exp_read[e].size() > 0) begin
         void'(exp_read[e].pop_front());
         allow(e, KD_KEX_CNT_RX_ACCEPTED);
@@ -519,11 +526,10 @@
 
       // during a transmit job: the message never reaches the wire
       sw.send_new(0, 256, 1, m);
-      m.lose_ok = 1;
       sw.idle(40);
       zeroize_end(0);
-      allow(0, KD_KEX_CNT_TX_LOST);
-      alarm_may[0][KD_KEX_AL_TX_FREED] = 1;
+      count(0, KD_KEX_CNT_TX_LOST);
+      alarm_must[0][KD_KEX_AL_TX_FREED] = 1;
       check_zeroized(0, "zeroize in a transmit job");
       exp_wire[0].delete();
       sw.load_keys(0, 1, 0);
@@ -539,7 +545,7 @@
         while (rx_close_cycle[1] == closed) @(posedge pclk);
         while (cycle < rx_close_cycle[1] + offsets[k]) @(posedge pclk);
         wiped = 0;
-        zeroize_end(1);
+        zeroize_end(1, k == 1);
         check(wiped == 1, $sformatf("zeroize in a decrypt job: the model had %0d messages waiting", wiped));
         check_zeroized(1, $sformatf("zeroize %0d cycles after the closing flag", offsets[k]));
         reader_on[1] = 1;
@@ -562,6 +568,23 @@
       check(exp_wire[0].size() == 0, "zeroize on the wire: no abort seen");
       wait_line_quiet(0);
       check_both("zeroize");
+
+      // KEX_CMD with RELEASE as well zeroizes alone, and is never refused
+      sw.load_keys(1, 1, 0);
+      begin
+        logic [31:0] s;
+        bit err;
+        logic [31:0] rdata;
+        sw.access(1, 1'b1, KD_KEX_CMD, CMD_ZEROIZE | CMD_RELEASE, 4'hF, rdata, err);
+        sw.status(1, s);
+        check(!err && s[KD_KEX_ST_ZEROIZE_BUSY] && !s[KD_KEX_ST_TX_KEY_VALID], $sformatf(
+              "zeroize: KEX_CMD 00000003 gave pslverr %0d, then STATUS %08x, expected a zeroize",
+              err, s));
+        if (!err) model_zeroize(1);
+        else sw.pulse(1, "zeroize");
+        if (err) model_zeroize(1);
+        check_zeroized(1, "zeroize by KEX_CMD with both bits");
+      end
 
       // both directions again
       sw.load_keys(0, 1, 0);
@@ -646,8 +669,7 @@
       wait_rx_pos(1, 40);
       sw.pulse(1, "inj_rx_single");
       drain("ecc receive single");
-      count(1, KD_KEX_CNT_ECC_CORR);
-      allow(1, KD_KEX_CNT_ECC_CORR);
+      count(1, KD_KEX_CNT_ECC_CORR, 2);
       check_both("ecc receive single");
 
       // double error in a received frame: the job drops it
@@ -941,7 +963,7 @@
       sw.wr(0, KD_KEX_TX_DATA, 32'h0102_0304);
       sw.wr(0, KD_KEX_TX_DATA, 32'h0506_0708);
       sw.refused_write(0, KD_KEX_SEND, 32'h0000_0009, 4'hF, 1, "send of 9 bytes after 2 words");
-      sw.refused_write(0, KD_KEX_SEND, 32'h0000_0004, 4'hF, 0, "send with pstrb 3") ;
+      sw.refused_write(0, KD_KEX_SEND, 32'h0000_0004, 4'h3, 1, "send with pstrb 3");
       sw.status(0, s1);
       check(s1 == s0, $sformatf("refusals: STATUS %08x after refused accesses, %08x before", s1, s0));
       check_seq(0, "after refused sends");
@@ -1016,11 +1038,10 @@
       alarm_must[0][KD_KEX_AL_TX_FREED] = 1;
       sw.idle(30 * period_x10 / 10);
       check(exp_wire[0].size() == 2, "enables: a message left with TX_EN clear");
-      // the bench's wire check saw no closing flag: end the lost frame as the far end will
-      in_frame[0] = 0;
-      void'(exp_wire[0].pop_front());
       sw.set_ctrl(0, 2'b11);
       drain("tx enable off");
+      check(wire_aborts[0] == 1, $sformatf("enables: %0d aborts after TX_EN set again, expected 1",
+                                           wire_aborts[0]));
       check_both("tx enable off");
 
       // receive enable off: the frame in the deframer is an abort drop
@@ -1045,7 +1066,8 @@
       sw.idle(3 * period_x10 / 10);
       line_ready[0] = 1;
       wait_sent(0);
-      check(wire_aborts[0] == 1, $sformatf("enables: %0d aborts after line_ready returned", wire_aborts[0]));
+      check(wire_aborts[0] == 2, $sformatf("enables: %0d aborts after line_ready returned, expected 2 in all",
+                                           wire_aborts[0]));
       sw.send_new(0, 20, 0, m);
       drain("line_ready low at the sender");
       check_both("line_ready low at the sender");
@@ -1078,8 +1100,11 @@
       rx_reset(e);
       #1;
       presetn[e] = 1'b1;
-      // the access lands in the first cycle after the release
+      // The transfer starts in the first cycle after the release, so its access phase, which is
+      // what reg_req carries, is the second.
       bus[e].get(1);
+      @(posedge pclk);
+      #1;
       reg_req[e] = 1'b1;
       reg_write[e] = 1'b0;
       reg_addr[e] = KD_KEX_STATUS;
@@ -1102,6 +1127,8 @@
         sw.rd_check(e, KD_KEX_CNT_BASE + 8'(4 * k), 0, $sformatf("%s after reset", cnt_name[k]));
       end
       sw.rd_check(e, KD_KEX_SLOTS, 32'h1, "SLOTS after reset");
+      sw.rd_check(e, KD_KEX_ALARM, 32'h0, "ALARM after reset");
+      check(irq[e] == 1'b0, $sformatf("%s: irq high after reset", end_name(e)));
       line_up(e);
     endtask
 
@@ -1116,6 +1143,15 @@
       drain("reset, traffic");
       for (int e = 0; e < ENDS; e++) check_seq(e, "after traffic");
       check_both("reset, traffic");
+
+      // the interrupt is up when the reset comes
+      for (int e = 0; e < ENDS; e++) begin
+        sw.wr(e, KD_KEX_IRQ_EN, 32'h7FFF);
+        m_irq_en[e] = 32'h7FFF;
+        sw.refused_write(e, KD_KEX_SEND, 32'h0, 4'hF, 1, "send of length 0");
+        sw.idle(2);
+        check(irq[e] == 1'b1, $sformatf("%s: irq low with REFUSED set and enabled", end_name(e)));
+      end
 
       // B reset while a message arrives
       sw.send_new(0, 200, 0, m);
