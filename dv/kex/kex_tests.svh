@@ -63,7 +63,11 @@
         sw.idle(200);
         busy = 0;
         for (int e = 0; e < ENDS; e++) begin
-          if (exp_wire[e].size() > 0 || exp_read[e].size() > 0 || rx_open[e]) busy = 1;
+          if (exp_wire[e].size() > 0 || rx_open[e]) busy = 1;
+          // a message that may have been dropped is waited for only as long as its jobs can take
+          for (int k = 0; k < exp_read[e].size(); k++) begin
+            if (!exp_read[e][k].optional || cycle < exp_read[e][k].closed_at + 6 * JOB_BUDGET) busy = 1;
+          end
         end
       end while (busy && cycle - start_cycle < limit);
       for (int e = 0; e < ENDS; e++) begin
@@ -91,10 +95,8 @@
               "%s: %s counter %s = %0d, expected %0d%s", what, end_name(e), cnt_name[k], value,
               exp_cnt[e][k], (cnt_slack[e][k] > 0) ? $sformatf(" to %0d", exp_cnt[e][k] +
               cnt_slack[e][k]) : ""));
-        // what a slack turned out to be is taken as counted
-        if (!err && value > exp_cnt[e][k] && value <= exp_cnt[e][k] + cnt_slack[e][k]) begin
-          exp_cnt[e][k] = value;
-        end
+        // what a slack turned out to be is taken as counted, and a mismatch is reported once
+        if (!err) exp_cnt[e][k] = value;
         cnt_slack[e][k] = 0;
       end
       sw.rd(e, KD_KEX_ALARM, alarm, err);
@@ -400,17 +402,25 @@
       sw.send_new(0, 5, 0, m);
       drain({what, " new key"});
       check_seq(1, what);
+      check_both(what);
     endtask
 
     task test_rxkey();
-      int offsets[6] = '{-1, 5, 60, 300, 600, 900};
+      // around the tag compare and through the decrypt of a 256-byte job of about 560 cycles
+      int offsets[9] = '{-1, 5, 60, 280, 300, 320, 450, 540, 900};
       byte unsigned held[$][$];
       kex_msg m;
       int first;
       start(292);
       // the old key's sequence numbers are far above the new ones, so a late floor write shows
       sw.load_keys(0, 5000, 4999);
-      for (int k = 0; k < 6; k++) begin
+      // every cycle of the closing flag's checks: the message passes under the old key or is a
+      // key drop, never a tag drop
+      for (int offset = 0; offset < 25; offset++) begin
+        rekey(offset, 1, $sformatf("rxkey closing flag +%0d", offset));
+        sw.load_keys(0, 6000 + 10 * offset, 5999 + 10 * offset);
+      end
+      foreach (offsets[k]) begin
         sw.send_new(0, 9, 0, m);
         drain("rxkey warm-up");
         rekey(offsets[k], 256, $sformatf("rxkey offset %0d", offsets[k]));
