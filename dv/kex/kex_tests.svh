@@ -515,7 +515,7 @@
       bit refused;
       byte unsigned key[32];
       longint unsigned closed;
-      int offsets[3] = '{300, 600, 900};
+      int offsets[12] = '{0, 1, 2, 3, 4, 6, 8, 12, 20, 300, 600, 900};
       start(1168);
       sw.wr(0, KD_KEX_IRQ_EN, 32'h0000_5A5A);
       m_irq_en[0] = 32'h0000_5A5A;
@@ -551,7 +551,7 @@
         counted_before = exp_cnt[1][KD_KEX_CNT_RX_DROP_KEY] + exp_cnt[1][KD_KEX_CNT_RX_ACCEPTED];
         reader_on[1] = 0;
         closed = rx_close_cycle[1];
-        sw.send_new(0, 256, 0, m);
+        sw.send_new(0, (offsets[k] < 100) ? 1 : 256, 0, m);
         while (rx_close_cycle[1] == closed) @(posedge pclk);
         while (cycle < rx_close_cycle[1] + offsets[k]) @(posedge pclk);
         wiped = 0;
@@ -566,14 +566,45 @@
         drain("after zeroize in a decrypt job");
       end
 
+      // around the take of the word with the closing flag: sent, or lost with an abort, never both
+      int sent_before = 0, lost_before = 0;
+      for (int delay = 0; delay < 5 * period_x10 / 20; delay += period_x10 / 120) begin
+        longint unsigned start_cycle;
+        int frames0 = wire_frames[0];
+        int aborts0 = wire_aborts[0];
+        sw.send_new(0, 1, 0, m);
+        start_cycle = cycle;
+        while (!(in_frame[0] || taken_bytes[0] > 0) && cycle - start_cycle < 5000) @(posedge pclk);
+        // the take that leaves at most eight bytes: the closing flag is in one of the next two
+        while (taken_bytes[0] < m.coded.size() - 8 && cycle - start_cycle < 5000) @(posedge pclk);
+        check(cycle - start_cycle < 5000, "zeroize near the closing flag: the message was never taken");
+        sw.idle(delay);
+        zeroize_end(0);
+        check_zeroized(0, $sformatf("zeroize %0d cycles before the closing flag's take", delay));
+        wait_line_quiet(0);
+        check(exp_wire[0].size() == 0, $sformatf(
+              "zeroize near the closing flag, delay %0d: the message neither ended nor aborted", delay));
+        if (wire_frames[0] > frames0) begin
+          sent_before++;
+          check(close_take[0] <= zeroize_cycle[0] + 1, $sformatf(
+                "zeroize near the closing flag, delay %0d: the closing flag was taken %0d cycles after the zeroize",
+                delay, close_take[0] - zeroize_cycle[0]));
+        end
+        if (wire_aborts[0] > aborts0) lost_before++;
+        sw.load_keys(0, m_tx_seq[0] + 1, m_tx_seq[0]);
+        drain($sformatf("zeroize near the closing flag, delay %0d", delay));
+        check_both($sformatf("zeroize near the closing flag, delay %0d", delay));
+      end
+
+      $display("zeroize near the closing flag: %0d sent, %0d lost", sent_before, lost_before);
+
+
       // on the wire: an abort, TX_LOST at A, an abort drop at B
       sw.send_new(0, 256, 2, m);
       m.lose_ok = 1;
       while (!in_frame[0]) @(posedge pclk);
       sw.idle(20 * period_x10 / 10);
       zeroize_end(0);
-      count(0, KD_KEX_CNT_TX_LOST);
-      alarm_must[0][KD_KEX_AL_TX_FREED] = 1;
       check_zeroized(0, "zeroize on the wire");
       check(exp_wire[0].size() == 0, "zeroize on the wire: no abort seen");
       wait_line_quiet(0);
@@ -656,11 +687,10 @@
       sw.send_new(0, 64, 0, m);
       sw.pulse(0, "inj_tx_double");
       m.lose_ok = 1;
+      m.lost_counter = KD_KEX_CNT_TX_DROP_ECC;
       drain("ecc transmit double");
       check(wire_aborts[0] == 1, $sformatf("ecc: %0d aborts on the wire, expected 1", wire_aborts[0]));
-      count(0, KD_KEX_CNT_TX_DROP_ECC);
       count(0, KD_KEX_CNT_ECC_UNCORR);
-      alarm_must[0][KD_KEX_AL_TX_FREED] = 1;
       sw.send_new(0, 10, 0, m);
       drain("ecc after the abort");
       check_both("ecc transmit double");
@@ -1044,8 +1074,6 @@
       wait_mid_message(0);
       sw.set_ctrl(0, 2'b10);
       m.lose_ok = 1;
-      count(0, KD_KEX_CNT_TX_LOST);
-      alarm_must[0][KD_KEX_AL_TX_FREED] = 1;
       sw.idle(30 * period_x10 / 10);
       check(exp_wire[0].size() == 2, "enables: a message left with TX_EN clear");
       sw.set_ctrl(0, 2'b11);
@@ -1071,8 +1099,6 @@
       m.lose_ok = 1;
       wait_mid_message(0);
       line_ready[0] = 0;
-      count(0, KD_KEX_CNT_TX_LOST);
-      alarm_must[0][KD_KEX_AL_TX_FREED] = 1;
       sw.idle(3 * period_x10 / 10);
       line_ready[0] = 1;
       wait_sent(0);

@@ -149,6 +149,7 @@ module tb_kex;
     bit lose_ok;
     bit optional;
     int drop_counter = KD_KEX_CNT_RX_DROP_KEY;
+    int lost_counter = KD_KEX_CNT_TX_LOST;
     bit stuff_worst;
     int id;
   endclass
@@ -256,6 +257,9 @@ module tb_kex;
   int underruns[ENDS];
   longint unsigned ticks[ENDS];
   int jitter = 1;
+  int taken_bytes[ENDS];
+  longint unsigned close_take[ENDS];
+  longint unsigned zeroize_cycle[ENDS];
   bit take_block[ENDS];
 
   // the client's GCC bytes, which reach the line while the channel's transmit enable is off
@@ -368,6 +372,11 @@ module tb_kex;
       // a take seen by the unit in the cycle that ends here
       if (line_tx_take[e]) begin
         xbuf[e].push_back(line_tx_word[e]);
+        for (int k = 0; k < 4; k++) begin
+          if (line_tx_word[e][31-8*k-:8] == KD_KEX_FLAG && taken_bytes[e] > 0) close_take[e] = cycle;
+          if (line_tx_word[e][31-8*k-:8] == KD_KEX_FLAG) taken_bytes[e] = 0;
+          else taken_bytes[e]++;
+        end
         primed[e] = 1;
         take_want[e] <= 1'b0;
         take_hold[e] = 3 + $urandom % 3;
@@ -457,6 +466,8 @@ module tb_kex;
         kex_msg m = exp_wire[d][0];
         if (m.lose_ok && is_prefix(copy, m.coded, n)) begin
           void'(exp_wire[d].pop_front());
+          count(d, m.lost_counter);
+          alarm_must[d][KD_KEX_AL_TX_FREED] = 1'b1;
           return;
         end
         if (!m.lose_ok) break;
@@ -668,7 +679,10 @@ module tb_kex;
       @(posedge pclk);
       #1;
       case (which)
-        "zeroize": zeroize[e] = 1'b1;
+        "zeroize": begin
+          zeroize[e] = 1'b1;
+          zeroize_cycle[e] = cycle;
+        end
         "snap": snap[e] = 1'b1;
         "snap_clear": snap_clear[e] = 1'b1;
         "inj_tag": inj_tag[e] = 1'b1;

@@ -3,9 +3,12 @@
 KEX_UNIT_TESTS := lengths stream budget replay nofill rxkey zeroize seqtop ecc lenmis drops overrun \
                   refusals enables reset
 
-TESTS += $(addprefix test-kex-unit-,$(KEX_UNIT_TESTS))
+# the runs with random lengths and timing again on other seeds
+KEX_UNIT_SEEDED := lengths.2 lengths.3 stream.2 stream.3
 
-test-kex-unit: $(addprefix test-kex-unit-,$(KEX_UNIT_TESTS))
+TESTS += $(addprefix test-kex-unit-,$(KEX_UNIT_TESTS) $(KEX_UNIT_SEEDED))
+
+test-kex-unit: $(addprefix test-kex-unit-,$(KEX_UNIT_TESTS) $(KEX_UNIT_SEEDED))
 
 test-kex-unit-%: model-lib
-	$(call kd_sim,dv/kex/tb_kex.f,tb_kex,1,+TEST=$* +SEED=1,$(BUILD)/kex_unit/$*.log)
+	$(call kd_sim,dv/kex/tb_kex.f,tb_kex,$(or $(word 2,$(subst ., ,$*)),1),+TEST=$(word 1,$(subst ., ,$*)) +SEED=$(or $(word 2,$(subst ., ,$*)),1),$(BUILD)/kex_unit/$*.log)
