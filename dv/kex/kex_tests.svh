@@ -427,6 +427,32 @@
         sw.load_keys(0, 7000 + 100 * k, 6999 + 100 * k);
       end
 
+      // a second receive load while the first waits for a running job replaces it
+      begin
+        byte unsigned key_1[32], key_2[32];
+        bit refused;
+        int waited;
+        longint unsigned closed = rx_close_cycle[1];
+        for (int k = 0; k < 32; k++) begin
+          key_1[k] = 8'($urandom);
+          key_2[k] = 8'($urandom);
+        end
+        sw.send_new(0, 256, 0, m);
+        while (rx_close_cycle[1] == closed) @(posedge pclk);
+        sw.idle(100);
+        sw.key_load(1, 1, key_1, 100, refused);
+        sw.key_load(1, 1, key_2, 200, refused);
+        sw.wait_status_clear(1, 32'h1 << KD_KEX_ST_RX_KEY_BUSY, 6 * JOB_BUDGET, "RX_KEY_BUSY", waited);
+        drain("rxkey twice");
+        check_seq(1, "two receive loads, the second while the first waited");
+        sw.key_load(0, 0, key_2, 201, refused);
+        sw.wait_status_clear(0, 32'h1 << KD_KEX_ST_TX_KEY_BUSY, 2 * JOB_BUDGET, "TX_KEY_BUSY", waited);
+        sw.send_new(0, 20, 0, m);
+        drain("rxkey twice, new key");
+        check_both("rxkey twice");
+        sw.load_keys(0, 8000, 7999);
+      end
+
       // jobs queued behind a long one: frames recorded muted, then sent back to back
       mute[0] = 1;
       first = recorded[0].size();
@@ -440,23 +466,29 @@
         frame = recorded[0][first+k];
         inject_frame(0, frame);
       end
-      // B's own transmit jobs keep the engine busy while the frames close
-      fork
-        for (int k = 0; k < 3; k++) sw.send_when_free(1, 256, 0);
-      join_none
       begin
         byte unsigned key[32];
         bit refused;
         int waited;
         longint unsigned words0 = rx_words[1];
+        longint unsigned closed = rx_close_cycle[1];
         int total = 0;
+        int dropped0 = resolved_dropped;
         for (int k = 0; k < 4; k++) total += (recorded[0][first+k].size() + 5) / 4;
+        // B's own transmit jobs, requested as the long frame closes, hold the short frames' jobs
+        // in the queue until after the load
+        while (rx_close_cycle[1] == closed) @(posedge pclk);
+        fork
+          for (int k = 0; k < 3; k++) sw.send_when_free(1, 256, 0);
+        join_none
         while (rx_words[1] < words0 + total) @(posedge pclk);
         for (int k = 0; k < exp_read[1].size(); k++) exp_read[1][k].optional = 1;
         for (int k = 0; k < 32; k++) key[k] = 8'($urandom);
         sw.key_load(1, 1, key, 0, refused);
         sw.wait_status_clear(1, 32'h1 << KD_KEX_ST_RX_KEY_BUSY, 6 * JOB_BUDGET, "RX_KEY_BUSY", waited);
         drain("rxkey queued");
+        $display("rxkey queued: %0d of the three short messages dropped by the load",
+                 resolved_dropped - dropped0);
         sw.key_load(0, 0, key, 1, refused);
         check(!refused, "rxkey queued: transmit load refused");
         sw.wait_status_clear(0, 32'h1 << KD_KEX_ST_TX_KEY_BUSY, 2 * JOB_BUDGET, "TX_KEY_BUSY", waited);
@@ -609,6 +641,37 @@
       check(exp_wire[0].size() == 0, "zeroize on the wire: no abort seen");
       wait_line_quiet(0);
       check_both("zeroize");
+
+      // a receive load while ZEROIZE_BUSY is set waits for the zeroize, and a frame that starts
+      // during the zeroize is a key drop whatever else is wrong with it
+      begin
+        byte unsigned key[32], raw[$], out[$];
+        logic [31:0] s;
+        bit refused;
+        int waited;
+        for (int k = 0; k < 32; k++) key[k] = 8'($urandom);
+        model_frame_raw(key, m_tx_id[0], 8'h44, 3, 20, raw);
+        raw[raw.size()-1] ^= 8'h01;
+        stuff(raw, out);
+        zeroize_end(1);
+        inject_frame(0, out);
+        sw.key_load(1, 1, key, 0, refused);
+        while (!rx_open[1] && inject_words[0].size() > 0) @(posedge pclk);
+        sw.status(1, s);
+        if (s[KD_KEX_ST_ZEROIZE_BUSY]) rx_key_drop_frame[1] = 1;
+        else $display("zeroize: the zeroize ended before the frame started, the key drop rule not reached");
+        sw.wait_status_clear(1, 32'h1 << KD_KEX_ST_ZEROIZE_BUSY, ZEROIZE_BUDGET + 8, "ZEROIZE_BUSY", waited);
+        sw.wait_status_clear(1, 32'h1 << KD_KEX_ST_RX_KEY_BUSY, 2 * JOB_BUDGET, "RX_KEY_BUSY", waited);
+        sw.status(1, s);
+        check(s[KD_KEX_ST_RX_KEY_VALID], $sformatf(
+              "zeroize: a receive load during ZEROIZE_BUSY was not installed after it (STATUS %08x)", s));
+        wait_line_quiet(0);
+        sw.key_load(0, 0, key, 1, refused);
+        sw.wait_status_clear(0, 32'h1 << KD_KEX_ST_TX_KEY_BUSY, 2 * JOB_BUDGET, "TX_KEY_BUSY", waited);
+        sw.send_new(0, 20, 0, m);
+        drain("receive load during zeroize");
+        check_both("receive load during zeroize");
+      end
 
       // KEX_CMD with RELEASE as well zeroizes alone, and is never refused
       sw.load_keys(1, 1, 0);
@@ -956,10 +1019,24 @@
       sw.idle(JOB_BUDGET);
       sw.status(1, s);
       check(s[KD_KEX_ST_RX_READY] && s[11:9] == 4, $sformatf("overrun: STATUS %08x, four messages expected", s));
+      // an overrun frame counts as an overrun whatever else is wrong with it
+      begin
+        byte unsigned raw[$], out[$];
+        model_frame_raw(m_tx_key[0], m_tx_id[0], 8'h11, m_tx_seq[0] + 3, 30, raw);
+        raw[3] = 8'h00;
+        stuff(raw, out);
+        inject_frame(0, out);
+        model_frame_raw(m_tx_key[0], m_tx_id[0], 8'h12, m_tx_seq[0] + 4, 30, raw);
+        stuff(raw, out);
+        inject_frame(0, out, 4);
+        wait_line_quiet(0);
+      end
       reader_on[1] = 1;
       drain("overrun");
       sw.send_new(0, 20, 0, m);
       drain("after overrun");
+      check(exp_cnt[1][KD_KEX_CNT_DROP_OVERRUN] == 4, $sformatf(
+            "overrun: the model counts %0d overruns, the test meant 4", exp_cnt[1][KD_KEX_CNT_DROP_OVERRUN]));
       check_both("overrun");
     endtask
 

@@ -923,8 +923,11 @@ module tb_kex;
   endfunction
 
   // an optional message the unit dropped: counted by its cause, its slot free again
+  int resolved_dropped = 0;
+
   function automatic void resolve_dropped(input int r);
     kex_msg x = exp_read[r].pop_front();
+    resolved_dropped++;
     count(r, x.drop_counter);
     kd_model_pkg::kd_m_kex_rx_release(rx_model[1-r]);
     rx_unreleased[r]--;
