@@ -599,37 +599,38 @@
       end
 
       // around the take of the word with the closing flag: sent, or lost with an abort, never both
-      int sent_before = 0, lost_before = 0;
-      for (int delay = 0; delay < 5 * period_x10 / 20; delay += period_x10 / 120) begin
-        longint unsigned start_cycle;
-        int frames0 = wire_frames[0];
-        int aborts0 = wire_aborts[0];
-        sw.send_new(0, 1, 0, m);
-        start_cycle = cycle;
-        while (!(in_frame[0] || taken_bytes[0] > 0) && cycle - start_cycle < 5000) @(posedge pclk);
-        // the take that leaves at most eight bytes: the closing flag is in one of the next two
-        while (taken_bytes[0] < m.coded.size() - 8 && cycle - start_cycle < 5000) @(posedge pclk);
-        check(cycle - start_cycle < 5000, "zeroize near the closing flag: the message was never taken");
-        sw.idle(delay);
-        zeroize_end(0);
-        check_zeroized(0, $sformatf("zeroize %0d cycles before the closing flag's take", delay));
-        wait_line_quiet(0);
-        check(exp_wire[0].size() == 0, $sformatf(
-              "zeroize near the closing flag, delay %0d: the message neither ended nor aborted", delay));
-        if (wire_frames[0] > frames0) begin
-          sent_before++;
-          check(close_take[0] <= zeroize_cycle[0] + 1, $sformatf(
-                "zeroize near the closing flag, delay %0d: the closing flag was taken %0d cycles after the zeroize",
-                delay, close_take[0] - zeroize_cycle[0]));
+      begin
+        int sent_before = 0, lost_before = 0;
+        for (int delay = 0; delay < 5 * period_x10 / 20; delay += period_x10 / 120) begin
+          longint unsigned start_cycle;
+          int frames0 = wire_frames[0];
+          int aborts0 = wire_aborts[0];
+          sw.send_new(0, 1, 0, m);
+          start_cycle = cycle;
+          while (!(in_frame[0] || taken_bytes[0] > 0) && cycle - start_cycle < 5000) @(posedge pclk);
+          // the take that leaves at most eight bytes: the closing flag is in one of the next two
+          while (taken_bytes[0] < m.coded.size() - 8 && cycle - start_cycle < 5000) @(posedge pclk);
+          check(cycle - start_cycle < 5000, "zeroize near the closing flag: the message was never taken");
+          sw.idle(delay);
+          zeroize_end(0);
+          check_zeroized(0, $sformatf("zeroize %0d cycles before the closing flag's take", delay));
+          wait_line_quiet(0);
+          check(exp_wire[0].size() == 0, $sformatf(
+                "zeroize near the closing flag, delay %0d: the message neither ended nor aborted", delay));
+          if (wire_frames[0] > frames0) begin
+            sent_before++;
+            check(close_take[0] <= zeroize_cycle[0] + 1, $sformatf(
+                  "zeroize near the closing flag, delay %0d: the closing flag was taken %0d cycles after the zeroize",
+                  delay, close_take[0] - zeroize_cycle[0]));
+          end
+          if (wire_aborts[0] > aborts0) lost_before++;
+          sw.load_keys(0, m_tx_seq[0] + 1, m_tx_seq[0]);
+          drain($sformatf("zeroize near the closing flag, delay %0d", delay));
+          check_both($sformatf("zeroize near the closing flag, delay %0d", delay));
         end
-        if (wire_aborts[0] > aborts0) lost_before++;
-        sw.load_keys(0, m_tx_seq[0] + 1, m_tx_seq[0]);
-        drain($sformatf("zeroize near the closing flag, delay %0d", delay));
-        check_both($sformatf("zeroize near the closing flag, delay %0d", delay));
+
+        $display("zeroize near the closing flag: %0d sent, %0d lost", sent_before, lost_before);
       end
-
-      $display("zeroize near the closing flag: %0d sent, %0d lost", sent_before, lost_before);
-
 
       // on the wire: an abort, TX_LOST at A, an abort drop at B
       sw.send_new(0, 256, 2, m);
