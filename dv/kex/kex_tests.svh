@@ -886,6 +886,35 @@
         out.insert(30, KD_KEX_ESC);
         inject_frame(0, out);
       end
+      // a whole frame followed by an abort instead of its closing flag, the abort's two bytes in one
+      // word and then split over two words
+      for (int split = 0; split < 2; split++) begin
+        byte unsigned out[$], bytes[$];
+        stuff(raw, out);
+        bytes.push_back(KD_KEX_FLAG);
+        foreach (out[k]) bytes.push_back(out[k]);
+        while ((bytes.size() % 4) != (split ? 3 : 0)) bytes.insert(0, KD_KEX_FLAG);
+        bytes.push_back(KD_KEX_ESC);
+        bytes.push_back(KD_KEX_FLAG);
+        while (bytes.size() % 4 != 0) bytes.push_back(KD_KEX_FLAG);
+        for (int k = 0; k < bytes.size(); k += 4) begin
+          inject_words[0].push_back({bytes[k], bytes[k+1], bytes[k+2], bytes[k+3]});
+          inject_gaps[0].push_back(1'b0);
+        end
+      end
+
+      // an abort right after an escape: 0x7D 0x7D is a data byte, so the 0x7E closes a short frame
+      begin
+        byte unsigned out[$];
+        bad = raw;
+        bad[20] = KD_KEX_FLAG;
+        stuff(bad, out);
+        while (out.size() > 21) void'(out.pop_back());
+        check(out[20] == KD_KEX_ESC, "lenmis: the cut frame does not end in an escape");
+        out.push_back(KD_KEX_ESC);
+        out.push_back(KD_KEX_FLAG);
+        inject_frame(0, out);
+      end
       wait_line_quiet(0);
       begin
         byte unsigned out[$];
@@ -1307,6 +1336,7 @@
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     void'($value$plusargs("TEST=%s", test_name));
+    trace = $test$plusargs("TRACE");
     for (int e = 0; e < ENDS; e++) begin
       presetn[e] = 1'b0;
       reg_req[e] = 1'b0;

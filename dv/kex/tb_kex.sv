@@ -257,6 +257,7 @@ module tb_kex;
   int underruns[ENDS];
   longint unsigned ticks[ENDS];
   int jitter = 1;
+  bit trace;
   int taken_bytes[ENDS];
   longint unsigned close_take[ENDS];
   longint unsigned zeroize_cycle[ENDS];
@@ -429,6 +430,7 @@ module tb_kex;
         automatic logic [31:0] word = rx_word_q[1-e].pop_front();
         automatic bit gap = rx_gap_q[1-e].pop_front();
         void'(rx_due[1-e].pop_front());
+        if (trace) $display("%0d: to %s %08x%s", cycle, end_name(e), word, gap ? " gap" : "");
         if (line_ready[e]) begin
           line_rx_valid[e] <= 1'b1;
           line_rx_word[e]  <= word;
