@@ -364,6 +364,44 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
+    // DR-23: a send in the cycles around the take of the closing flag of the slot on the wire
+
+    task test_fillmeet();
+      kex_msg m0, m;
+      logic [31:0] s;
+      bit accepted;
+      int outcome[2];
+      start(292);
+      reader_on[0] = 1;
+      for (int delay = 0; delay < 70; delay++) begin
+        longint unsigned start_cycle;
+        sw.send_new(0, 24, 0, m0);
+        sw.send_new(0, 3, 0, m);
+        sw.send_new(0, 5, 0, m);
+        wait_on_wire(0);
+        m = new;
+        m.len = 8;
+        m.mtype = 8'h5C;
+        fill_payload(m.plain, 8, 2);
+        start_cycle = cycle;
+        while (taken_bytes[0] < m0.coded.size() - 8 && cycle - start_cycle < 5000) @(posedge pclk);
+        sw.idle(delay);
+        sw.send(0, m, accepted);
+        sw.status(0, s);
+        // slot 0 is the only slot that can be free, and only once its closing flag was taken
+        check(!s[KD_KEX_ST_FILL] || s[2:1] == 0, $sformatf(
+              "fillmeet, delay %0d: STATUS %08x, a fill slot other than slot 0", delay, s));
+        outcome[s[KD_KEX_ST_FILL]]++;
+        drain($sformatf("fillmeet, delay %0d", delay));
+        sw.status(0, s);
+        check(s[KD_KEX_ST_FILL] && s[2:1] == 0 && s[6:4] == 0, $sformatf(
+              "fillmeet, delay %0d: STATUS %08x after the queue drained", delay, s));
+      end
+      $display("fillmeet: fill slot free at once after %0d sends, later after %0d", outcome[1], outcome[0]);
+      check_both("fillmeet");
+    endtask
+
+    // -------------------------------------------------------------------------------------------
     // DR-24: receive key loads during a decrypt, a tag compare, with jobs queued and in mid-frame
 
     task rekey(input int offset, input int len, input string what);
@@ -801,6 +839,11 @@
       damaged_ok[1] = 0;
       check(damaged_seen[1] == 1, $sformatf("ecc: RX_DAMAGED seen %0d times, expected once", damaged_seen[1]));
       count(1, KD_KEX_CNT_ECC_UNCORR);
+      begin
+        logic [31:0] s;
+        sw.status(1, s);
+        check(!s[KD_KEX_ST_RX_DAMAGED], $sformatf("ecc: RX_DAMAGED still set after the RELEASE (STATUS %08x)", s));
+      end
       check_both("ecc damaged");
     endtask
 
@@ -1060,6 +1103,11 @@
         stuff(raw, out);
         inject_frame(0, out, 4);
         wait_line_quiet(0);
+      end
+      for (int k = 0; k < 4; k++) begin
+        bit got;
+        sw.read_message(1, got);
+        check(got, $sformatf("overrun: message %0d of 4 not READY at the first access after the RELEASE", k));
       end
       reader_on[1] = 1;
       drain("overrun");
@@ -1385,6 +1433,7 @@
       "refusals": tests.test_refusals();
       "enables": tests.test_enables();
       "reset": tests.test_reset();
+      "fillmeet": tests.test_fillmeet();
       default: fail({"unknown test ", test_name});
     endcase
     $display("test %s: checks %0d errors %0d, delivered %0d and %0d, cycles %0d", test_name, checks,
