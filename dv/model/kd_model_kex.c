@@ -594,6 +594,12 @@ int kd_kex_rx_in_frame(int handle)
     return r->state == RX_FRAME || r->state == RX_DISCARD;
 }
 
+int kd_kex_rx_frame_bytes(int handle)
+{
+    struct kex_rx *r = rx_get(handle);
+    return r->state == RX_FRAME ? r->count : 0;
+}
+
 int kd_kex_rx_next(int handle)
 {
     struct kex_rx *r = rx_get(handle);

@@ -132,6 +132,9 @@ uint8_t kd_kex_tx_byte(int handle);
  * wrong with it, an ACCEPTED frame keeps its slot until kd_kex_rx_release,
  * and every other end frees it.
  *
+ * kd_kex_rx_in_frame tells whether a frame is open (or being discarded), and
+ * kd_kex_rx_frame_bytes how many unstuffed bytes of it have arrived.
+ *
  * kd_kex_rx_next pops the oldest event into the current one and returns its
  * kind, or -1 when none is queued. The kd_kex_rx_ev_* calls describe the
  * current event. data holds the ciphertext (FRAME, REPLAY, TAG) or the
@@ -162,6 +165,7 @@ void kd_kex_rx_release(int handle);
 void kd_kex_rx_byte(int handle, uint8_t byte);
 void kd_kex_rx_word(int handle, uint32_t word, int gap);
 int kd_kex_rx_in_frame(int handle);
+int kd_kex_rx_frame_bytes(int handle);
 int kd_kex_rx_next(int handle);
 int kd_kex_rx_pending(int handle);
 int kd_kex_rx_ev_type(int handle);

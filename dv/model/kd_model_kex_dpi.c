@@ -185,6 +185,11 @@ int kd_m_kex_rx_in_frame(int handle)
     return kd_kex_rx_in_frame(handle);
 }
 
+int kd_m_kex_rx_frame_bytes(int handle)
+{
+    return kd_kex_rx_frame_bytes(handle);
+}
+
 int kd_m_kex_rx_next(int handle)
 {
     return kd_kex_rx_next(handle);

@@ -255,6 +255,7 @@ package kd_model_pkg;
     input int gap
   );
   import "DPI-C" function int kd_m_kex_rx_in_frame(input int handle);
+  import "DPI-C" function int kd_m_kex_rx_frame_bytes(input int handle);
   import "DPI-C" function int kd_m_kex_rx_next(input int handle);
   import "DPI-C" function int kd_m_kex_rx_pending(input int handle);
   import "DPI-C" function int kd_m_kex_rx_ev_type(input int handle);

@@ -228,7 +228,7 @@ module tb_model_dpi;
                 kd_m_kex_rx_ev_raw_len(rx) >= 50 && kd_m_kex_rx_ev_raw(rx, 0) == 8'h42 &&
                 kd_m_kex_rx_ev_at(rx) > 0 && kd_m_kex_rx_floor(rx) == 64'hf102030405060707);
     kd_m_kex_rx_word(rx, 32'h42000011, 0);
-    expect_true("kex in frame", kd_m_kex_rx_in_frame(rx) == 1);
+    expect_true("kex in frame", kd_m_kex_rx_in_frame(rx) == 1 && kd_m_kex_rx_frame_bytes(rx) == 4);
     kd_m_kex_rx_word(rx, 0, 1);
     expect_true("kex gap", kd_m_kex_rx_next(rx) == KD_KEX_EV_ABORT &&
                 kd_m_kex_rx_count(rx, KD_KEX_EV_ABORT) == 1);
