@@ -113,6 +113,7 @@ module kd_tb_client_sb #(
     src = store.frames[serial];
     expected_rx(src.b, exp);
     get_tcm_path(stream).expect_rx(src, exp);
+    get_gcc_path(stream).expect_rx(exp, rx);
     diff = first_difference(rx, exp);
 
     if (strict) begin
@@ -129,7 +130,12 @@ module kd_tb_client_sb #(
              exp[diff]
              ));
       if (src.model_rx.size() == FRAME_BYTES) begin
-        model_diff = first_difference(src.model_rx, exp);
+        // the frame model knows nothing of the channel, which owns the GCC bytes at the far client
+        byte unsigned model_exp[];
+        model_exp = new[FRAME_BYTES] (src.model_rx);
+        if (get_gcc_path(stream).rx != GCC_AS_SENT)
+          for (int i = 0; i < 4; i++) model_exp[GCC_POS+i] = exp[GCC_POS+i];
+        model_diff = first_difference(model_exp, exp);
         if (model_diff >= 0) begin
           model_errors++;
           if (model_errors <= 3)
@@ -138,7 +144,7 @@ module kd_tb_client_sb #(
                 NAME,
                 serial,
                 model_diff,
-                src.model_rx[model_diff],
+                model_exp[model_diff],
                 exp[model_diff]
             );
         end

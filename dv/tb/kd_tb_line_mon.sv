@@ -10,6 +10,7 @@ module kd_tb_line_mon #(
 );
   import kd_tb_pkg::*;
   import kd_model_pkg::*;
+  import kd_tb_kex_pkg::*;
 
   bit strict = 0;
   bit bypass = 0;
@@ -482,11 +483,14 @@ module kd_tb_line_mon #(
       check_fail($sformatf(
                  "FAS %s where marker %0d was due, hunting again", hex_bytes(f, 0, 6), frame_number
                  ));
+      kex_line_word(STREAM, 0, 1, -1, cycle);
       return 0;
     end
     if (rx_model >= 0) run_rx_model();
     f[5] = 8'h28;
     kd_m_scramble(f);
+    kex_line_word(STREAM, {f[GCC_POS], f[GCC_POS+1], f[GCC_POS+2], f[GCC_POS+3]}, 0, f[MFAS_POS],
+                  cycle);
 
     // parity of every row
     row = new[ROW_BYTES];
@@ -580,6 +584,7 @@ module kd_tb_line_mon #(
           int pos = r * ROW_BYTES + rb;
           if (r == 0 && rb < 14) continue;
           if (is_soh(pos) || get_tcm_path(STREAM).line_owned(pos)) continue;
+          if (get_gcc_path(STREAM).line_owned(pos)) continue;
           if (f[pos] != client.b[pos])
             check_fail($sformatf(
                        "serial %0d row %0d column %0d is %02x, client sent %02x",

@@ -24,6 +24,12 @@ package kd_tb_pkg;
   // passes untouched. Row 2 columns 3-13 belong to the TCM levels, whose sources and sinks rewrite them.
   localparam int SERIAL_POS = 3 * ROW_BYTES + 0;
   localparam int STREAM_POS = 3 * ROW_BYTES + 4;
+
+  // The key-exchange channel takes GCC1 and GCC2 (word 306 bytes 0-3), so the channel runs carry a
+  // 24-bit serial in APS/PCC bytes 2-4 (row 4 columns 6-8) beside the stream tag instead.
+  localparam int GCC_POS = 3 * ROW_BYTES + 0;
+  localparam int APS_SERIAL_POS = 3 * ROW_BYTES + 5;
+  bit serial_in_aps = 0;
   localparam int PM_TTI_POS = 2 * ROW_BYTES + 9;
   localparam int PM_BIP_POS = 2 * ROW_BYTES + 10;
   localparam int PM_BYTE3_POS = 2 * ROW_BYTES + 11;
@@ -148,6 +154,38 @@ package kd_tb_pkg;
     return tcm_paths[stream];
   endfunction
 
+  // What happens to the GCC1 and GCC2 bytes of one client stream. The client sends idle flags there,
+  // or the words queued in send (a recorded channel frame sent again). The line carries the
+  // client's bytes or the channel's, and the far client gets the line's bytes or zeros. Either
+  // check can be left out while an enable changes.
+  localparam int GCC_AS_SENT = 0;
+  localparam int GCC_ZERO = 1;
+  localparam int GCC_CHANNEL = 1;
+  localparam int GCC_UNCHECKED = 2;
+
+  class kd_gcc_path;
+    int line = GCC_AS_SENT;
+    int rx = GCC_AS_SENT;
+    bit [31:0] send[$];
+
+    function bit line_owned(int pos);
+      return line != GCC_AS_SENT && pos >= GCC_POS && pos < GCC_POS + 4;
+    endfunction
+
+    function void expect_rx(ref byte unsigned exp[], const ref byte unsigned rx_frame[]);
+      for (int i = 0; i < 4; i++)
+      if (rx == GCC_ZERO) exp[GCC_POS+i] = 0;
+      else if (rx == GCC_UNCHECKED) exp[GCC_POS+i] = rx_frame[GCC_POS+i];
+    endfunction
+  endclass
+
+  kd_gcc_path gcc_paths[3];
+
+  function automatic kd_gcc_path get_gcc_path(int stream);
+    if (gcc_paths[stream] == null) gcc_paths[stream] = new();
+    return gcc_paths[stream];
+  endfunction
+
   // client frames of one stream: random bytes, serial, MFAS in sequence, PM BIP-8 two frames on
   class kd_client_source;
     int stream;
@@ -183,6 +221,15 @@ package kd_tb_pkg;
       f.b[SERIAL_POS+2] = serial[15:8];
       f.b[SERIAL_POS+3] = serial[7:0];
       f.b[STREAM_POS] = 8'hA0 + stream;
+      if (serial_in_aps) begin
+        bit [31:0] gcc = 32'h7E7E7E7E;
+        kd_gcc_path path = get_gcc_path(stream);
+        if (path.send.size() > 0) gcc = path.send.pop_front();
+        f.b[APS_SERIAL_POS] = serial[23:16];
+        f.b[APS_SERIAL_POS+1] = serial[15:8];
+        f.b[APS_SERIAL_POS+2] = serial[7:0];
+        for (int i = 0; i < 4; i++) f.b[GCC_POS+i] = gcc[31-8*i-:8];
+      end
 
       // PM BEI 0, BDI 0, STAT 001
       f.b[PM_BIP_POS] = bip_history[0];
@@ -237,6 +284,7 @@ package kd_tb_pkg;
   endfunction
 
   function automatic int get_serial(const ref byte unsigned f[]);
+    if (serial_in_aps) return {8'h00, f[APS_SERIAL_POS], f[APS_SERIAL_POS+1], f[APS_SERIAL_POS+2]};
     return {f[SERIAL_POS], f[SERIAL_POS+1], f[SERIAL_POS+2], f[SERIAL_POS+3]};
   endfunction
 

@@ -1,6 +1,8 @@
 // End-to-end sequences of the two-instance testbench
 module kd_tb_tests;
   import kd_tb_pkg::*;
+  import kd_model_pkg::*;
+  import kd_tb_kex_pkg::*;
 
   localparam int CYCLES_PER_FRAME = 497;
   localparam int CHANNEL_LATENCY = 1;
@@ -1096,11 +1098,12 @@ module kd_tb_tests;
   `include "kd_tb_hazard_tests.svh"
   `include "kd_tb_tcm_tests.svh"
   `include "kd_tb_tcm2_tests.svh"
+  `include "kd_tb_kex_tests.svh"
 
   function automatic int total_errors();
     return errors + tb_otne.u_sb_ab.errors + tb_otne.u_sb_ba.errors + tb_otne.u_sb_ab.model_errors +
         tb_otne.u_sb_ba.model_errors + tb_otne.u_mon_a.errors +
-        tb_otne.u_mon_b.errors + tb_otne.u_apb_a.errors + tb_otne.u_apb_b.errors;
+        tb_otne.u_mon_b.errors + tb_otne.u_apb_a.errors + tb_otne.u_apb_b.errors + kex_errors();
   endfunction
 
   initial begin
@@ -1188,6 +1191,13 @@ module kd_tb_tests;
         smf_wanted = 4;
         tb_otne.u_ch_ab.identity();
         tb_otne.u_ch_ba.identity();
+      end
+      "kex-messages", "kex-replay", "kex-faults", "kex-resets", "kex-rotation": begin
+        frames_wanted = 32;
+        smf_wanted = 2;
+        serial_in_aps = 1;
+        tb_otne.u_ch_ab.randomize_lanes(60, 1, 1);
+        tb_otne.u_ch_ba.randomize_lanes(60, 1, 1);
       end
       "tcm-levels", "tcm-defects": tcm_setup();
       "tcm-dm", "tcm-dm-cut", "tti", "tti-reset", "tti-ecc", "tti-mfas-jump": tcm2_setup();
@@ -1328,6 +1338,10 @@ module kd_tb_tests;
       if (test inside {"slot-drain", "key-tables", "dly-break", "slip-series"}) run_hazard_test();
       if (tcm_owns(test)) run_tcm_test();
       if (tcm2_owns(test)) run_tcm2_test();
+      if (kex_owns(test)) begin
+        run_kex_test();
+        repeat (8 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
+      end
       if (test == "campaign") begin
         void'($value$plusargs("FAULTS=%d", campaign_faults));
         open_window();

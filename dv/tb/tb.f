@@ -3,6 +3,7 @@
 +incdir+dv/tb
 dv/model/kd_model_pkg.sv
 dv/tb/kd_tb_pkg.sv
+dv/tb/kd_tb_kex_pkg.sv
 dv/tb/kd_tb_channel.sv
 dv/tb/kd_tb_client_gen.sv
 dv/tb/kd_tb_client_sb.sv

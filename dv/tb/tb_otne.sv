@@ -14,9 +14,12 @@ module tb_otne;
   // The register test stops clk through clk_hold, never by a force on clk: a force on the clock
   // net, even in a task that never runs, made the gate-level run over a hundred times slower.
   always #1176 if (!clk_hold) clk = ~clk;
+  // +PCLK_HALF_PS=20000 runs pclk at 25 MHz, the lowest rate the channel allows
+  int pclk_half_ps = 5000;
   initial begin
+    void'($value$plusargs("PCLK_HALF_PS=%d", pclk_half_ps));
     #3700;
-    forever #5000 pclk = ~pclk;
+    forever #(pclk_half_ps) pclk = ~pclk;
   end
   always @(posedge clk) cycle <= cycle + 1;
 

@@ -15,7 +15,7 @@ test-tb-line-check: model-lib
 # and from X the first read of a word never written returns X, which its SECDED write-back keeps for
 # good, where a real RAM's power-up contents are replaced by the three byte writes.
 TB_RANDOM_START := preset dreset dreset-config regs regs-presetn-status zeroize recovery-low \
-	recovery-high campaign campaign-seeds campaign-deck tti-reset recovery-tcm
+	recovery-high campaign campaign-seeds campaign-deck tti-reset recovery-tcm kex-resets
 TB_TABLE_PRELOAD := tcm-levels tcm-defects tti tti-ecc tti-mfas-jump
 tb_start = $(if $(filter $(1),$(TB_RANDOM_START)),$(call kd_rand_init,$(2),kd_otne)) \
 	$(if $(filter $(1),$(TB_TABLE_PRELOAD)),dv/tb/kd_tb_ram_preload.sv)
@@ -114,6 +114,16 @@ $(eval $(call kd_tb_test,tti-mfas-jump,76,+TEST=tti-mfas-jump,))
 
 # recovery with every level sourced at A and sunk at B, over four return phases
 $(eval $(call kd_tb_test,recovery-tcm,77,+TEST=recovery +TCM_LEVELS +PHASE_FIRST=12 +PHASE_COUNT=4,+PHASE_COUNT=1))
+
+# Key-exchange channel: messages of every length both ways with the queue full, tag insertion,
+# refusals and sequence exhaustion; replays from the far client at pclk 25 MHz; line faults, a
+# receiver that does not release and slot RAM errors; resets, zeroize, key loads and enables in
+# mid-message; traffic keys agreed over the channel and switched.
+$(eval $(call kd_tb_test,kex-messages,81,+TEST=kex-messages,))
+$(eval $(call kd_tb_test,kex-replay,82,+TEST=kex-replay +PCLK_HALF_PS=20000,))
+$(eval $(call kd_tb_test,kex-faults,83,+TEST=kex-faults,))
+$(eval $(call kd_tb_test,kex-resets,84,+TEST=kex-resets,))
+$(eval $(call kd_tb_test,kex-rotation,85,+TEST=kex-rotation,))
 
 # STATUS on edges 3 and 4 after a management reset, with both busy bits set there
 TESTS += test-tb-regs-presetn-status
