@@ -288,10 +288,12 @@ struct kex_rx {
     int used;
     uint8_t key[32];
     int key_valid;
+    int keyed;
     uint32_t id;
     uint64_t floor;
     int slots_on;
     int free_slots;
+    int total_slots;
     int overrun;
     int state;
     int escape;
@@ -348,20 +350,26 @@ void kd_kex_rx_set_id(int handle, uint32_t id)
     rx_get(handle)->id = id;
 }
 
+static void rx_key_drop(struct kex_rx *r);
+
 void kd_kex_rx_load_key(int handle, const uint8_t key[32], uint64_t floor)
 {
     struct kex_rx *r = rx_get(handle);
+    rx_key_drop(r);
     memcpy(r->key, key, 32);
     r->key_valid = 1;
+    r->keyed = 1;
     r->floor = floor;
 }
 
 void kd_kex_rx_zeroize(int handle)
 {
     struct kex_rx *r = rx_get(handle);
+    rx_key_drop(r);
     memset(r->key, 0, 32);
     r->key_valid = 0;
     r->floor = 0;
+    r->free_slots = r->total_slots;
 }
 
 uint64_t kd_kex_rx_floor(int handle)
@@ -374,6 +382,7 @@ void kd_kex_rx_set_slots(int handle, int free_slots)
     struct kex_rx *r = rx_get(handle);
     r->slots_on = 1;
     r->free_slots = free_slots;
+    r->total_slots = free_slots;
 }
 
 void kd_kex_rx_release(int handle)
@@ -438,7 +447,9 @@ static void rx_complete(struct kex_rx *r)
 
     int kind = KD_KEX_EV_FRAME;
     uint8_t plain[KD_KEX_MAX_LEN];
-    if (r->key_valid) {
+    if (r->keyed && !r->key_valid) {
+        kind = KD_KEX_EV_KEY;
+    } else if (r->key_valid) {
         if (seq <= r->floor)
             kind = KD_KEX_EV_REPLAY;
         else if (!kd_kex_open(r->key, r->id, seq, r->frame[0], cipher, len, tag, plain))
@@ -565,6 +576,19 @@ void kd_kex_rx_byte(int handle, uint8_t byte)
         break;
     }
     r->stream_at++;
+}
+
+/* a key load or zeroize meets the frame in progress */
+static void rx_key_drop(struct kex_rx *r)
+{
+    if ((r->state == RX_FRAME && r->count > 0) || (r->state == RX_DISCARD && r->overrun))
+        rx_end(r, KD_KEX_EV_KEY, 1);
+    if (r->state == RX_FRAME || r->state == RX_DISCARD) {
+        r->state = RX_HUNT;
+        r->escape = 0;
+        r->count = 0;
+        r->raw_len = 0;
+    }
 }
 
 void kd_kex_rx_word(int handle, uint32_t word, int gap)

@@ -125,12 +125,15 @@ uint8_t kd_kex_tx_byte(int handle);
  * line monitor). With a key (kd_kex_rx_load_key) it is REPLAY at sequence
  * number <= floor, TAG on a tag mismatch, and ACCEPTED with the plaintext
  * otherwise, which moves the floor. Jobs finish at once in the model, so the
- * early filter and the floor step coincide.
+ * early filter and the floor step coincide. Once a key has been loaded, a
+ * zeroize leaves none, and every good frame is then KEY until the next load.
+ * A key load or zeroize ends the frame in progress as KEY (OVERRUN when it
+ * had no slot), and the receiver hunts for a flag after it.
  *
  * Slots are modelled only when kd_kex_rx_set_slots has given a count: a
  * frame whose first byte finds none free ends as OVERRUN whatever else is
  * wrong with it, an ACCEPTED frame keeps its slot until kd_kex_rx_release,
- * and every other end frees it.
+ * and every other end frees it. A zeroize frees every slot.
  *
  * kd_kex_rx_in_frame tells whether a frame is open (or being discarded), and
  * kd_kex_rx_frame_bytes how many unstuffed bytes of it have arrived.
@@ -152,7 +155,8 @@ uint8_t kd_kex_tx_byte(int handle);
 #define KD_KEX_EV_TAG 5
 #define KD_KEX_EV_OVERRUN 6
 #define KD_KEX_EV_ABORT 7
-#define KD_KEX_EV_KINDS 8
+#define KD_KEX_EV_KEY 8
+#define KD_KEX_EV_KINDS 9
 
 int kd_kex_rx_new(void);
 void kd_kex_rx_reset(int handle);

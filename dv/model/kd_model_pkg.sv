@@ -163,9 +163,10 @@ package kd_model_pkg;
   localparam int KD_KEX_EV_TAG = 5;
   localparam int KD_KEX_EV_OVERRUN = 6;
   localparam int KD_KEX_EV_ABORT = 7;
-  localparam int KD_KEX_EV_KINDS = 8;
+  localparam int KD_KEX_EV_KEY = 8;
+  localparam int KD_KEX_EV_KINDS = 9;
   localparam string KD_KEX_EV_NAME[KD_KEX_EV_KINDS] = '{
-      "frame", "accepted", "fcs", "length", "replay", "tag", "overrun", "abort"
+      "frame", "accepted", "fcs", "length", "replay", "tag", "overrun", "abort", "key"
   };
 
   // channel model, scalar arguments only: arrays go through the key, input and output buffers

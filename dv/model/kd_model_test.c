@@ -1480,6 +1480,22 @@ static void test_kex_drops(void)
     kex_feed(rx, wire, w);
     kex_feed(rx, &flag, 1);
     kex_expect(rx, KD_KEX_EV_ACCEPTED, -1, "message after a release");
+
+    /* zeroize in mid-frame with the one slot free, then a good frame with no key, then a load */
+    kd_kex_rx_release(rx);
+    kex_feed(rx, wire, 10);
+    kd_kex_rx_zeroize(rx);
+    kex_expect(rx, KD_KEX_EV_KEY, -1, "zeroize in mid-frame");
+    kex_feed(rx, wire + 10, w - 10);
+    kex_feed(rx, &flag, 1);
+    CHECK(kd_kex_rx_next(rx) == -1, "rest of a frame after zeroize counted");
+    kex_feed(rx, wire, w);
+    kex_feed(rx, &flag, 1);
+    kex_expect(rx, KD_KEX_EV_KEY, -1, "good frame with no key after zeroize");
+    kd_kex_rx_load_key(rx, key, 3);
+    kex_feed(rx, wire, w);
+    kex_feed(rx, &flag, 1);
+    kex_expect(rx, KD_KEX_EV_ACCEPTED, -1, "good frame after the load");
 }
 
 /* vectors for the Python cross-checks */
