@@ -366,6 +366,7 @@ module kd_kex (
       .tx_en        (tx_en),
       .line_ready   (line_ready),
       .stop         (stop),
+      .zero_start   (zero_start),
       .next_valid   (next_valid),
       .next_slot    (next_slot),
       .cur_slot     (cur_slot),

@@ -264,9 +264,9 @@ module kd_kex_sva (
   assert property (@(posedge clk) disable iff (in_reset) job_start |-> !job_busy)
   else $error("job started while the engine is busy");
 
-  // line handshake: the word stays until taken, unless the line stops
+  // line handshake: the word stays until taken, unless the line stops or a zeroize withdraws it
   a_line_word_held :
-  assert property (@(posedge clk) disable iff (in_reset) line_tx_valid && !line_tx_take |=>
+  assert property (@(posedge clk) disable iff (in_reset) line_tx_valid && !line_tx_take && !zero_start |=>
       !tx_en || !line_ready || (line_tx_valid && $stable(
       line_tx_word
   )))

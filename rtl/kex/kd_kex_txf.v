@@ -4,14 +4,16 @@
 // there is nothing to send. A message is on the wire from the first word
 // built with its bytes until the crossing takes the word with its closing
 // flag. A line stop loses the message on the wire, and the first word after
-// the restart then opens with an abort. Zeroize and a double error read
-// from the slot end the message with an abort at once.
+// the restart then opens with an abort. Zeroize withdraws the word not yet
+// taken and ends the message with an abort at once, and so does a double
+// error read from the slot.
 module kd_kex_txf (
     clk,
     rst_n,
     tx_en,
     line_ready,
     stop,
+    zero_start,
     next_valid,
     next_slot,
     cur_slot,
@@ -44,6 +46,7 @@ module kd_kex_txf (
   input wire tx_en;
   input wire line_ready;
   input wire stop;
+  input wire zero_start;
   // oldest message in READY
   input wire next_valid;
   input wire [KD_KEX_SLOT_W-1:0] next_slot;
@@ -111,6 +114,8 @@ module kd_kex_txf (
   reg [31:0] asm_word;
   reg [2:0] asm_count;
   reg asm_cur;
+  reg asm_msg;
+  reg out_msg;
 
   wire asm_room = (asm_count != 3'd4);
   wire out_free = !line_tx_valid || line_tx_take;
@@ -163,7 +168,11 @@ module kd_kex_txf (
   wire cut_cur = run_fall && active && cur_wire;
   wire cut_close = run_fall && (close_asm || (close_out && !line_tx_take));
   wire ecc_hit = run && !stop && active && mem_rvalid && mem_rdouble;
-  wire stop_hit = run && stop && (active || close_asm);
+  // Zeroize withdraws the word not yet taken, so no byte of a message leaves
+  // after it but the abort.
+  wire stop_hit = run && zero_start;
+  wire stop_cut = active || close_asm || asm_msg || (out_msg && !line_tx_take) ||
+      (abort_step != ABORT_NONE) || esc_pend;
 
   assign msg_sent   = taken_close;
   assign msg_lost   = cut_cur;
@@ -256,14 +265,14 @@ module kd_kex_txf (
         abort_step <= ABORT_ESC;
       end
     end else if (stop_hit) begin
-      // the assembly is dropped, so the abort follows the last word given
       active     <= 1'b0;
       cur_wire   <= 1'b0;
       closing    <= 1'b0;
       close_asm  <= 1'b0;
       close_out  <= 1'b0;
       esc_pend   <= 1'b0;
-      abort_step <= ABORT_ESC;
+      last_flag  <= 1'b0;
+      abort_step <= stop_cut ? ABORT_ESC : ABORT_NONE;
       row_valid  <= 1'b0;
       row_wait   <= 1'b0;
     end else if (ecc_hit) begin
@@ -377,25 +386,39 @@ module kd_kex_txf (
       asm_cur       <= 1'b0;
       line_tx_word  <= KD_KEX_IDLE_WORD;
       line_tx_valid <= 1'b0;
+      asm_msg       <= 1'b0;
+      out_msg       <= 1'b0;
     end else if (!run) begin
       asm_count     <= 3'd0;
       asm_cur       <= 1'b0;
+      asm_msg       <= 1'b0;
+      out_msg       <= 1'b0;
+      line_tx_valid <= 1'b0;
+    end else if (stop_hit) begin
+      asm_count     <= 3'd0;
+      asm_cur       <= 1'b0;
+      asm_msg       <= 1'b0;
+      out_msg       <= 1'b0;
       line_tx_valid <= 1'b0;
     end else begin
       if (asm_move) begin
         line_tx_word  <= asm_word;
         line_tx_valid <= 1'b1;
+        out_msg       <= asm_msg;
       end else if (line_tx_take) begin
         line_tx_valid <= 1'b0;
+        out_msg       <= 1'b0;
       end
 
-      if (stop_hit || asm_move) begin
+      if (asm_move) begin
         asm_count <= 3'd0;
         asm_cur   <= 1'b0;
+        asm_msg   <= 1'b0;
       end else if (emit) begin
         asm_word  <= {asm_word[23:0], emit_byte};
         asm_count <= asm_count + 3'd1;
         asm_cur   <= asm_cur || emit_cur;
+        asm_msg   <= asm_msg || emit_cur;
       end
     end
   end
