@@ -48,11 +48,14 @@ module kd_kex_sva (
     key_ld_refuse,
     job_start,
     job_busy,
+    job_kind,
+    job_slot,
     tx_en,
     line_ready,
     line_tx_word,
     line_tx_valid,
-    line_tx_take
+    line_tx_take,
+    on_wire
 );
 
   `include "kd_kex.vh"
@@ -110,12 +113,15 @@ module kd_kex_sva (
   // engine
   input logic job_start;
   input logic job_busy;
+  input logic [KD_KEX_JOB_W-1:0] job_kind;
+  input logic [KD_KEX_SLOT_W-1:0] job_slot;
   // line
   input logic tx_en;
   input logic line_ready;
   input logic [31:0] line_tx_word;
   input logic line_tx_valid;
   input logic line_tx_take;
+  input logic on_wire;
 
   // disable iff reads the reset through this wire, so lint sees no synchronous use of it
   wire in_reset = !rst_n;
@@ -229,14 +235,38 @@ module kd_kex_sva (
   assert property (@(posedge clk) disable iff (in_reset) rxd_acc |-> rd_ready)
   else $error("data port read before its prefetch arrived");
 
+  // the status bit of the framer agrees with the slot states
+  wire any_wire = (state_of(
+      tx_states, 2'd0
+  ) == KD_KEX_TX_WIRE) || (state_of(
+      tx_states, 2'd1
+  ) == KD_KEX_TX_WIRE) || (state_of(
+      tx_states, 2'd2
+  ) == KD_KEX_TX_WIRE) || (state_of(
+      tx_states, 2'd3
+  ) == KD_KEX_TX_WIRE);
+
+  a_on_wire_state :
+  assert property (@(posedge clk) disable iff (in_reset) !stop |-> on_wire == any_wire)
+  else $error("TX_ON_WIRE disagrees with the slot states");
+
   // engine
+  a_job_slot_queued :
+  assert property (@(posedge clk) disable iff (in_reset) job_start && (job_kind != KD_KEX_JOB_HKEY) |->
+      (job_kind == KD_KEX_JOB_TX) ? (state_of(
+      tx_states, job_slot
+  ) == KD_KEX_TX_QUEUED) : (state_of(
+      rx_states, job_slot
+  ) == KD_KEX_RX_QUEUED))
+  else $error("job started on slot %0d, which is not QUEUED", $sampled(job_slot));
+
   a_job_start_idle :
   assert property (@(posedge clk) disable iff (in_reset) job_start |-> !job_busy)
   else $error("job started while the engine is busy");
 
-  // line handshake: the word stays until taken, unless the line stops
+  // line handshake: the word stays until taken, unless the line stops or a zeroize withdraws it
   a_line_word_held :
-  assert property (@(posedge clk) disable iff (in_reset) line_tx_valid && !line_tx_take |=>
+  assert property (@(posedge clk) disable iff (in_reset) line_tx_valid && !line_tx_take && !zero_start |=>
       !tx_en || !line_ready || (line_tx_valid && $stable(
       line_tx_word
   )))
@@ -264,7 +294,7 @@ bind kd_kex kd_kex_sva u_kd_kex_sva (
     .txd_acc      (txd_acc),
     .rxd_acc      (rxd_acc),
     .rd_valid     (rd_valid),
-    .rd_ready     (u_slots.rd_ready),
+    .rd_ready     (rd_ready),
     .fill_valid   (fill_valid),
     .fill_slot    (fill_slot),
     .fill_words   (fill_words),
@@ -277,7 +307,7 @@ bind kd_kex kd_kex_sva u_kd_kex_sva (
     .rxf_mem_row  (rxf_mem_row),
     .store_slot   (store_slot),
     .hdr_len      (hdr_len),
-    .rxf_byte_left(u_rxf.byte_count != 3'd0),
+    .rxf_byte_left(rxf_bytes_left),
     .line_rx_valid(line_rx_valid),
     .queue_push   (u_slots.push && !stop),
     .queue_full   (u_slots.queue_full),
@@ -297,9 +327,12 @@ bind kd_kex kd_kex_sva u_kd_kex_sva (
     .key_ld_refuse(key_ld_refuse),
     .job_start    (job_start),
     .job_busy     (job_busy),
+    .job_kind     (job_kind),
+    .job_slot     (job_slot),
     .tx_en        (tx_en),
     .line_ready   (line_ready),
     .line_tx_word (line_tx_word),
     .line_tx_valid(line_tx_valid),
-    .line_tx_take (line_tx_take)
+    .line_tx_take (line_tx_take),
+    .on_wire      (on_wire)
 );
