@@ -547,7 +547,7 @@ module tb_kex;
         rx_unreleased[r]++;
         rx_close_cycle[r] = cycle;
       end
-      kd_model_pkg::KD_KEX_EV_FRAME: count(r, KD_KEX_CNT_RX_DROP_KEY);
+      kd_model_pkg::KD_KEX_EV_FRAME, kd_model_pkg::KD_KEX_EV_KEY: count(r, KD_KEX_CNT_RX_DROP_KEY);
       kd_model_pkg::KD_KEX_EV_FCS: count(r, KD_KEX_CNT_DROP_FCS);
       kd_model_pkg::KD_KEX_EV_LEN: count(r, KD_KEX_CNT_DROP_LEN);
       kd_model_pkg::KD_KEX_EV_REPLAY: count(r, KD_KEX_CNT_DROP_REPLAY);
