@@ -950,10 +950,9 @@
       begin
         byte unsigned out[$];
         bad = raw;
-        bad[20] = KD_KEX_FLAG;
+        while (bad.size() > 20) void'(bad.pop_back());
         stuff(bad, out);
-        while (out.size() > 21) void'(out.pop_back());
-        check(out[20] == KD_KEX_ESC, "lenmis: the cut frame does not end in an escape");
+        out.push_back(KD_KEX_ESC);
         out.push_back(KD_KEX_ESC);
         out.push_back(KD_KEX_FLAG);
         inject_frame(0, out);

@@ -4,7 +4,7 @@ KEX_UNIT_TESTS := lengths stream budget replay nofill rxkey zeroize seqtop ecc l
                   refusals enables reset fillmeet
 
 # the runs with random lengths and timing again on other seeds
-KEX_UNIT_SEEDED := lengths.2 lengths.3 stream.2 stream.3
+KEX_UNIT_SEEDED := lengths.2 lengths.3 stream.2 stream.3 replay.2 rxkey.2 zeroize.2 lenmis.3
 
 TESTS += $(addprefix test-kex-unit-,$(KEX_UNIT_TESTS) $(KEX_UNIT_SEEDED))
 
