@@ -1324,7 +1324,6 @@
 
     task test_reset();
       kex_msg m;
-      longint unsigned a_seq;
       start(1168);
       for (int k = 0; k < 3; k++) begin
         sw.send_new(0, 40, 0, m);
@@ -1362,7 +1361,6 @@
       sw.send_new(0, 200, 0, m);
       m.lose_ok = 1;
       wait_mid_message(0);
-      a_seq = m_tx_seq[0];
       first_access_after_reset(0, "reset at the sender");
       wait_line_quiet(0);
       sw.set_ids(0, m_rx_id[1], m_tx_id[1]);

@@ -255,8 +255,6 @@ module tb_kex;
   bit primed[ENDS];
   int underrun_delay[ENDS];
   int underruns[ENDS];
-  longint unsigned ticks[ENDS];
-  int jitter = 1;
   bit trace;
   int taken_bytes[ENDS];
   longint unsigned close_take[ENDS];
@@ -292,11 +290,11 @@ module tb_kex;
 
   function automatic void schedule_tick(input int d);
     tick_acc[d] += period_x10;
-    next_tick[d] = tick_acc[d] / 10 + ((jitter != 0) ? ($urandom % 2) : 0);
+    next_tick[d] = tick_acc[d] / 10 + $urandom % 2;
   endfunction
 
   // one word of direction d on its way to the far end, after the line's manipulation
-  function automatic void line_carry(input int d, input logic [31:0] word, input bit inserted);
+  function automatic void line_carry(input int d, input logic [31:0] word);
     logic [31:0] out;
     bit gap = 0;
     // one byte of the next frame of the transmitter, counted from its first byte, is corrupted
@@ -404,7 +402,6 @@ module tb_kex;
         automatic logic [31:0] word;
         automatic bit inserted = line_ready[e] && tx_en[e];
         schedule_tick(e);
-        ticks[e]++;
         if (!line_ready[e]) begin
           word = FLAGS;
         end else if (inserted) begin
@@ -422,7 +419,7 @@ module tb_kex;
         end else begin
           word = (client_words[e].size() > 0) ? client_words[e].pop_front() : FLAGS;
         end
-        line_carry(e, word, inserted);
+        line_carry(e, word);
       end
 
       // direction 1-e arrives at end e
@@ -614,7 +611,6 @@ module tb_kex;
   // keep one access every other cycle between them
 
   semaphore bus[ENDS];
-  int accesses[ENDS];
   bit damaged_ok[ENDS];
   int damaged_seen[ENDS];
 
@@ -639,7 +635,6 @@ module tb_kex;
       reg_write[e] = 1'b0;
       reg_addr[e] = 8'hFC;
       reg_wdata[e] = 32'hDEAD_BEEF;
-      accesses[e]++;
       bus[e].put(1);
     endtask
 
