@@ -364,6 +364,60 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
+    // DR-22, receive side: reads at the full APB rate while the deframer and the receive jobs take
+    // the same port
+
+    task test_prefetch();
+      start(292);
+      for (int k = 0; k < 24; k++) sw.send_when_free(1, 256 - k % 3, k % 3);
+      drain("prefetch");
+      check_no_underrun("prefetch");
+      check_both("prefetch");
+    endtask
+
+    // -------------------------------------------------------------------------------------------
+    // Both ways at the bound on full queues, with random corruption, gaps and replays on the line
+
+    int faults[3];
+
+    task line_faults(input int d, input int frames);
+      for (int k = 0; k < frames; k++) begin
+        sw.idle(period_x10 / 10);
+        case ($urandom % 150)
+          0: begin
+            corrupt_frame(d, $urandom % 40, 8'(1 << ($urandom % 8)));
+            faults[0]++;
+          end
+          1: begin
+            gap_next[d] = 1;
+            faults[1]++;
+          end
+          2: if (recorded[d].size() > 0 && inject_words[d].size() == 0) begin
+            byte unsigned frame[$];
+            frame = recorded[d][$urandom % recorded[d].size()];
+            inject_frame(d, frame);
+            faults[2]++;
+          end
+          default: ;
+        endcase
+      end
+    endtask
+
+    task test_chaos();
+      start(292);
+      fork
+        for (int k = 0; k < 24; k++) sw.send_when_free(0, 1 + $urandom % 256, k % 3);
+        for (int k = 0; k < 24; k++) sw.send_when_free(1, 1 + $urandom % 256, (k + 1) % 3);
+        line_faults(0, 1400);
+        line_faults(1, 1400);
+      join
+      drain("chaos");
+      $display("chaos: %0d corruptions, %0d gaps, %0d replays; delivered %0d and %0d", faults[0],
+               faults[1], faults[2], delivered[0], delivered[1]);
+      check_both("chaos");
+    endtask
+
+    // -------------------------------------------------------------------------------------------
     // DR-23: a send in the cycles around the take of the closing flag of the slot on the wire
 
     task test_fillmeet();
@@ -1431,6 +1485,8 @@
       "enables": tests.test_enables();
       "reset": tests.test_reset();
       "fillmeet": tests.test_fillmeet();
+      "chaos": tests.test_chaos();
+      "prefetch": tests.test_prefetch();
       default: fail({"unknown test ", test_name});
     endcase
     $display("test %s: checks %0d errors %0d, delivered %0d and %0d, cycles %0d", test_name, checks,
