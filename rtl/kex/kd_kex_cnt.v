@@ -1,6 +1,7 @@
 // Channel counters and their snapshot bank. Every counter saturates at 32
-// bits. A snapshot with clear restarts each counter from that cycle's
-// increment, so no event is lost across a clear.
+// bits. An event counts at the end of its cycle, so a snapshot in the same
+// cycle copies the count before it, and a snapshot with clear restarts the
+// counter from that cycle's increment, so no event is lost across a clear.
 module kd_kex_cnt (
     clk,
     rst_n,
@@ -24,25 +25,15 @@ module kd_kex_cnt (
   localparam INC_W = KD_KEX_INC_W;
   localparam CNT_W = KD_KEX_CNT_W;
 
-  // increments registered first to keep the event paths short
-  reg  [INC_W*KD_KEX_CNT_NUM-1:0] inc_q;
   wire                            take = snap || snap_clear;
   wire [CNT_W*KD_KEX_CNT_NUM-1:0] bank_flat;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inc_q <= {INC_W * KD_KEX_CNT_NUM{1'b0}};
-    end else begin
-      inc_q <= inc;
-    end
-  end
 
   genvar idx;
   generate
     for (idx = 0; idx < KD_KEX_CNT_NUM; idx = idx + 1) begin : g_cnt
       reg  [CNT_W-1:0] count_q;
       reg  [CNT_W-1:0] bank_q;
-      wire [INC_W-1:0] step = inc_q[INC_W*idx+:INC_W];
+      wire [INC_W-1:0] step = inc[INC_W*idx+:INC_W];
       wire [  CNT_W:0] sum = {1'b0, count_q} + {{(CNT_W + 1 - INC_W) {1'b0}}, step};
       wire [CNT_W-1:0] sum_sat = sum[CNT_W] ? {CNT_W{1'b1}} : sum[CNT_W-1:0];
 
