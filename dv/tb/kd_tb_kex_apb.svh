@@ -206,6 +206,7 @@
       kd_kex_dir d = get_kex_dir(dir);
       kex_tx_id[dir] = $urandom();
       d.enabled = 1;
+      d.verbose = $test$plusargs("KEX_VERBOSE");
     end
     fork
       begin
@@ -225,20 +226,33 @@
     kex_enable(0, 1, 1);
   endtask
 
-  // enables of one end, with the client paths told what the GCC bytes now carry
+  // enables of one end, with the client paths told what the GCC bytes now carry. A far client
+  // with its receiver off gets the line's bytes, which are the channel's while the near
+  // transmitter is on, so those are left unchecked.
+  bit kex_tx_on[2] = '{0, 0};
+  bit kex_rx_on[2] = '{0, 0};
+
+  task automatic kex_paths(input bit settled);
+    for (int dir = 0; dir < 2; dir++) begin
+      kd_gcc_path path = get_gcc_path(dir);
+      bit tx_on = kex_tx_on[dir];
+      bit rx_on = kex_rx_on[1-dir];
+      path.line = !settled ? GCC_UNCHECKED : tx_on ? GCC_CHANNEL : GCC_AS_SENT;
+      path.rx = !settled ? GCC_UNCHECKED : rx_on ? GCC_ZERO : tx_on ? GCC_UNCHECKED : GCC_AS_SENT;
+    end
+  endtask
+
   task automatic kex_enable(input bit is_a, input bit tx_en, input bit rx_en);
-    kd_gcc_path out_path = get_gcc_path(is_a ? 0 : 1);
-    kd_gcc_path in_path = get_gcc_path(is_a ? 1 : 0);
     kd_kex_dir d = get_kex_dir(end_of(is_a));
-    out_path.line = GCC_UNCHECKED;
-    in_path.rx = GCC_UNCHECKED;
+    kex_paths(0);
     kex_write(is_a, KEX_CTRL, (tx_en << KEX_TX_EN) | (rx_en << KEX_RX_EN));
+    kex_tx_on[end_of(is_a)] = tx_en;
+    kex_rx_on[end_of(is_a)] = rx_en;
     d.client_bytes = !tx_en;
     fork
       begin
         repeat (3 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
-        out_path.line = tx_en ? GCC_CHANNEL : GCC_AS_SENT;
-        in_path.rx = rx_en ? GCC_ZERO : GCC_AS_SENT;
+        kex_paths(1);
       end
     join_none
   endtask
@@ -431,19 +445,25 @@
     end
   endtask
 
-  // wait until the line monitor saw every message sent one way leave
+  // wait until the sender holds no committed message and the line monitor saw every message
+  // that must arrive leave, so that also the messages allowed to be lost are behind us
   task automatic kex_wait_on_line(input bit from_a, input int max_frames);
     kd_kex_dir d = get_kex_dir(end_of(from_a));
     longint limit = tb_otne.cycle + longint'(max_frames) * CYCLES_PER_FRAME;
+    logic [31:0] status;
     forever begin
       int pending = 0;
       foreach (d.sent[i]) pending += !d.sent[i].on_line && !d.sent[i].may_lose && !d.sent[i].crafted;
-      if (pending == 0) return;
+      kex_status(from_a, status);
+      if (pending == 0 && status[6:4] == 0 && !status[KEX_ST_TX_ON_WIRE]) break;
       if (tb_otne.cycle > limit) begin
-        fail($sformatf("%s: %0d messages not on the line within %0d frames", d.name, pending,
-                       max_frames));
+        fail($sformatf("%s: %0d messages not on the line within %0d frames (KEX_STATUS %08h)",
+                       d.name, pending, max_frames, status));
         return;
       end
       repeat (CYCLES_PER_FRAME / 4) @(posedge tb_otne.clk);
     end
+
+    // the last words still cross and travel the line
+    repeat (3 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
   endtask

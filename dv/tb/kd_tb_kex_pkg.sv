@@ -8,6 +8,11 @@ package kd_tb_kex_pkg;
   // clk cycles later. Line times below are moved back by that much.
   localparam int GCC_TO_FRAME_END = 124;
 
+  // A message sent this many frames before the closing flag of the one ahead of it is surely
+  // ready by then: its job takes at most 2,000 pclk cycles with the port fully shared, and a
+  // frame is 117 cycles at 100 MHz, which leaves room for one more job ahead of it.
+  localparam int QUEUED_MARGIN = 20;
+
   class kd_kex_msg;
     int index = -1;
     int msg_type;
@@ -38,6 +43,7 @@ package kd_tb_kex_pkg;
     string name;
     int errors = 0;
     bit enabled = 0;
+    bit verbose = 0;
 
     // the line carries the client's GCC bytes: frames there are logged, not matched
     bit client_bytes = 0;
@@ -107,6 +113,7 @@ package kd_tb_kex_pkg;
 
     function void add(kd_kex_msg m);
       m.index = sent.size();
+      if (verbose) $display("channel %s: cycle %0d %s sent", name, m.sent_cycle, m.describe());
       sent.push_back(m);
     endfunction
 
@@ -176,6 +183,8 @@ package kd_tb_kex_pkg;
 
       m = sent[line_next];
       line_next++;
+      if (verbose)
+        $display("channel %s: cycle %0d %s closes on the line", name, cycle, m.describe());
       if (!seal_matches(m, why)) fail($sformatf("%s on the line: %s", m.describe(), why));
       m.on_line = 1;
       m.close_cycle = cycle - GCC_TO_FRAME_END;
@@ -187,9 +196,8 @@ package kd_tb_kex_pkg;
       // flags from the closing flag of the message before to this one's first byte
       if (last_on_line != null && last_close_at >= 0) begin
         gap_flags.push_back(int'(start_at - last_close_at));
-        gap_queued.push_back(m.sent_cycle >= 0 && m.sent_cycle <= last_on_line.start_cycle &&
-                             last_on_line.close_cycle - last_on_line.start_cycle >=
-                             17 * CLK_PER_FRAME);
+        gap_queued.push_back(m.sent_cycle >= 0 &&
+                             m.sent_cycle + QUEUED_MARGIN * CLK_PER_FRAME <= last_on_line.close_cycle);
       end
       last_close_at = at;
       last_on_line  = m;
@@ -200,6 +208,8 @@ package kd_tb_kex_pkg;
       int kind;
       if (!enabled) return;
       words++;
+      if (verbose && client_bytes && word != 32'h7E7E7E7E)
+        $display("channel %s: cycle %0d word %08h%s", name, cycle, word, gap ? " gap" : "");
       kd_m_kex_rx_word(line_rx, word, gap);
       if (far_model) begin
         if (mfas >= 0 && mfas == far_gap_mfas) begin
@@ -215,6 +225,13 @@ package kd_tb_kex_pkg;
         end else begin
           line_drops[kind]++;
           last_close_at = -1;
+          if (verbose) begin
+            string raw = "";
+            for (int i = 0; i < kd_m_kex_rx_ev_raw_len(line_rx) && i < 48; i++)
+            raw = {raw, $sformatf("%02x", kd_m_kex_rx_ev_raw(line_rx, i))};
+            $display("channel %s: cycle %0d %s drop on the line after %0d bytes: %s", name, cycle,
+                     KD_KEX_EV_NAME[kind], kd_m_kex_rx_ev_raw_len(line_rx), raw);
+          end
           if (client_bytes) continue;
           if (drops_allowed > 0) begin
             drops_allowed--;
@@ -248,6 +265,9 @@ package kd_tb_kex_pkg;
         fail($sformatf("%s was passed over, %s delivered after it", sent[i].describe(),
                        sent[found].describe()));
       read_next = found + 1;
+      if (verbose)
+        $display("channel %s: cycle %0d %s read at the far end", name, cycle,
+                 sent[found].describe());
       sent[found].delivered = 1;
       sent[found].read_cycle = cycle;
       delivered_count++;

@@ -26,7 +26,6 @@
   // the transmitter of one end idle: nothing queued and nothing on the wire
   task automatic kex_wait_tx_idle(input bit from_a);
     kex_wait_on_line(from_a, 600);
-    kex_wait_status(from_a, KEX_ST_TX_ON_WIRE, 0, 4000, "transmitter idle");
   endtask
 
   // wait until the line parser of one direction is inside a frame with at least this many bytes
@@ -188,8 +187,8 @@
       kex_wait_delivered(1, 400);
       kex_wait_delivered(0, 400);
     join
-    kex_check_gaps(1, gaps_a, 3);
-    kex_check_gaps(0, gaps_b, 3);
+    kex_check_gaps(1, gaps_a, 2);
+    kex_check_gaps(0, gaps_b, 2);
 
     // tag insertion at A: B drops exactly that message by its tag
     tb_otne.u_apb_a.inject(INJ_KEX_TAG);
@@ -203,7 +202,7 @@
 
     // with every transmit slot queued or on the wire, data writes and sends are refused
     kex_wait_tx_idle(1);
-    for (int i = 0; i < 4; i++) kex_send_ok(1, kex_message(1, 64, PAY_RANDOM));
+    for (int i = 0; i < 4; i++) kex_send_ok(1, kex_message(1, 20, PAY_RANDOM));
     kex_transfer(1, 1, KEX_TX_DATA, 32'h01020304, unused, err);
     if (!err) fail("A: data-port write with every slot committed was taken");
     kex_transfer(1, 1, KEX_SEND, 4, unused, err);
@@ -306,6 +305,47 @@
     return m;
   endfunction
 
+  task automatic kex_dr29_frames();
+    kd_kex_msg waiting;
+    byte unsigned w_wait[$];
+    byte unsigned frame[$];
+    byte unsigned stream[$];
+    kd_kex_dir d = get_kex_dir(0);
+    bit got;
+
+    kex_auto_read[1] = 0;
+    waiting = kex_crafted(48, w_wait);
+    d.add(waiting);
+    kex_client_bytes(1, w_wait);
+    kex_client_drain(1);
+
+    // header of 40 bytes with 44 after it, then with 30; the FCS of each covers what is sent
+    for (int pass = 0; pass < 2; pass++) begin
+      int body = pass == 0 ? 44 : 30;
+      int n;
+      for (int i = 0; i < 12; i++) kd_m_kex_put(i, i == 2 ? 0 : i == 3 ? 40 : i == 0 ? 8'h33 : 8'h00);
+      for (int i = 12; i < 12 + body + 16; i++) kd_m_kex_put(i, $urandom());
+      begin
+        int unsigned fcs = kd_m_kex_fcs(12 + body + 16);
+        for (int k = 0; k < 4; k++) kd_m_kex_put(12 + body + 16 + k, fcs[8*k+:8]);
+      end
+      n = kd_m_kex_stuff(12 + body + 20);
+      frame.delete();
+      for (int i = 0; i < n; i++) frame.push_back(kd_m_kex_get(i));
+      stream = {stream, frame};
+      stream.push_back(8'h7E);
+    end
+    for (int i = 0; i < 300; i++) stream.push_back(i < 4 ? (i == 3 ? 8'h40 : 8'h00) : 8'h31 + i % 9);
+    kex_client_bytes(1, stream);
+    kex_client_drain(1);
+    kex_frames(4);
+
+    // the waiting message, read now, as sent
+    kex_take(0, got);
+    if (!got) fail("B: the message waiting through the bad frames is gone");
+    kex_auto_read[1] = 1;
+  endtask
+
   task automatic kex_replay_test();
     kd_kex_dir d = get_kex_dir(0);
     kd_kex_msg m1;
@@ -398,6 +438,10 @@
     kex_client_drain(1);
     kex_frames(40);
 
+    // frames whose length disagrees with the header, and a 300-byte run without a flag, while a
+    // message waits unread at B: each dropped by its length, the waiting message untouched
+    kex_dr29_frames();
+
     // A's transmitter back, above every number used, and one more message
     kex_load_key(1, 0, kex_tx_key[0], kex_next_seq[0], refused);
     if (refused) fail("A: channel transmit key reload refused with the transmitter off and idle");
@@ -409,6 +453,7 @@
     kex_snapshot(0);
     $display("KD-KEX B counters:%s", kex_moves_text(0));
     kex_expect(0, KC_DROP_REPLAY, 4, 4, "replays of M1 (twice), M7 and M8");
+    kex_expect(0, KC_DROP_LEN, 3, 3, "a frame longer and one shorter than its header, a 300-byte run");
     kex_expect(0, KC_DROP_FCS, 1, 1, "the spoilt M7");
     kex_expect_far_model(1, "replays");
     if (!m8.delivered) fail("M8, sent from A's client, was not delivered");
@@ -484,6 +529,7 @@
     kex_auto_read[far] = 1;
     kex_send_ok(from_a, kex_message(from_a, 9, PAY_RANDOM));
     kex_wait_delivered(from_a, 60);
+    kex_snapshot(!from_a);
     kex_expect_far_model(from_a, "overruns");
     kd_m_kex_rx_set_slots(d.far_rx, 1000000);
   endtask
@@ -568,6 +614,8 @@
     if (kd_m_kex_rx_frame_bytes(d.line_rx) < 30) begin
       if (to_a) tb_otne.u_apb_a.inject(INJ_KEX_RX_DOUBLE);
       else tb_otne.u_apb_b.inject(INJ_KEX_RX_DOUBLE);
+      $display("%s: receive double error armed at cycle %0d, %0d bytes of the frame on the line",
+               d.name, tb_otne.cycle, kd_m_kex_rx_frame_bytes(d.line_rx));
     end else fail("missed the window between the last payload word and the closing flag");
     kex_wait_on_line(from_a, 60);
     kex_frames(8);
@@ -582,7 +630,7 @@
     kex_expect(from_a, KC_ECC_CORR, 1, 1, "transmit single error");
     kex_expect(from_a, KC_ECC_UNCORR, 2, 2, "transmit double errors");
     kex_expect(from_a, KC_TX_DROP_ECC, 2, 2, "transmit double errors");
-    kex_expect(to_a, KC_ECC_CORR, 1, 1, "receive single error");
+    kex_expect(to_a, KC_ECC_CORR, 2, 2, "receive single error, read by the hash and the decrypt");
     kex_expect(to_a, KC_ECC_UNCORR, 2, 2, "receive double errors");
     kex_expect(to_a, KC_RX_DROP_ECC, 1, 1, "receive double error on the stored word");
     kex_expect(to_a, KC_DROP_ABORT, 1, 1, "abort after the framer's double error");
@@ -592,7 +640,6 @@
   task automatic kex_cut_case();
     kd_kex_dir d = get_kex_dir(0);
     kd_kex_msg m = kex_message(1, 255, PAY_RANDOM);
-    int unsigned drops = 0;
     m.may_lose = 1;
     kex_wait_tx_idle(1);
     kex_baseline(0);
@@ -611,9 +658,9 @@
     kex_wait_delivered(1, 80);
     if (m.delivered) fail("the message cut in its middle was delivered");
     kex_snapshot(0);
-    for (int i = KC_DROP_FCS; i <= KC_DROP_ABORT; i++) drops += kex_moved(0, i);
     $display("KD-KEX lane cut: B counters:%s", kex_moves_text(0));
-    if (drops < 1) fail("B counted no drop for the message cut in its middle");
+    kex_expect(0, KC_DROP_ABORT, 1, 1, "gap in mid-message");
+    for (int i = KC_DROP_FCS; i < KC_DROP_ABORT; i++) kex_expect(0, i, 0, 0, "lane cut");
     kex_expect(0, KC_RX_ACCEPTED, 1, 1, "the message after the cut");
   endtask
 
@@ -726,15 +773,16 @@
     if (value != 0) fail($sformatf("KEX_RX_FLOOR %0h after A's management reset", value));
     kex_read(1, KEX_CTRL, word);
     if (word != 0) fail($sformatf("KEX_CTRL %08h after A's management reset", word));
-    begin
-      kd_gcc_path out_path = get_gcc_path(0);
-      kd_gcc_path in_path = get_gcc_path(1);
-      out_path.line = GCC_UNCHECKED;
-      in_path.rx = GCC_UNCHECKED;
-    end
+
+    // software writes A's configuration again, the same set the datapath still runs on
+    tb_otne.u_apb_a.configure(ctrl_base | (tx_slot_ab << tb_otne.u_apb_a.CTRL_TX_SLOT), 4,
+                              aid_ab, aid_ba);
+    kex_tx_on[0] = 0;
+    kex_rx_on[0] = 0;
+    kex_paths(0);
     d_ab.client_bytes = 1;
     kex_frames(6);
-    d_ab.client_bytes = 0;
+    kex_paths(1);
     kex_restart_a("the management reset");
     kex_both_pass("A's management reset");
     kex_snapshot(0);
@@ -785,7 +833,6 @@
     kex_baseline(0);
     kex_load_key(1, 0, random_key(), kex_next_seq[0] + 5, refused, 0);
     if (!refused) fail("A: channel transmit key load with a message on the wire was taken");
-    kex_tx_key[0] = kex_tx_key[0];
     kex_load_key(0, 1, kex_tx_key[0], kex_next_seq[0] - 1, refused);
     if (refused) fail("B: channel receive key load refused");
     ab.may_lose = 1;
