@@ -293,6 +293,18 @@
       wait_wire_frames(0, first + 2);
       inject_frame(0, m7);
       m8 = recorded[0][first+1];
+      begin
+        logic [31:0] slots;
+        bit err;
+        int replays = rx_events[1][kd_model_pkg::KD_KEX_EV_REPLAY];
+        bit queued = 0;
+        while (rx_events[1][kd_model_pkg::KD_KEX_EV_REPLAY] == replays) @(posedge pclk);
+        sw.rd(1, KD_KEX_SLOTS, slots, err);
+        for (int k = 0; k < 4; k++) if (slots[16+4*k+:3] == KD_KEX_RX_QUEUED) queued = 1;
+        check(queued, $sformatf(
+              "replay: M8's job had finished when M7's copy closed (SLOTS %08x), the case was not reached",
+              slots));
+      end
       wait_line_quiet(0);
       drain("replay M8 and M7");
 

@@ -522,9 +522,12 @@ module tb_kex;
   int rx_frame_bytes[ENDS];
   bit rx_escape[ENDS];
 
+  int rx_events[ENDS][kd_model_pkg::KD_KEX_EV_KINDS];
+
   function automatic void expect_event(input int r, input int kind);
     int h = rx_model[1-r];
     kex_msg m;
+    if (kind >= 0 && kind < kd_model_pkg::KD_KEX_EV_KINDS) rx_events[r][kind]++;
     if (rx_key_drop_frame[r]) begin
       rx_key_drop_frame[r] = 0;
       if (kind == kd_model_pkg::KD_KEX_EV_ACCEPTED) kd_model_pkg::kd_m_kex_rx_release(h);
