@@ -153,7 +153,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-22: full queues both ways at the lowest pclk, data ports at the full APB rate
+    // Full queues both ways at the lowest pclk, data ports at the full APB rate
 
     task test_stream();
       start(292);
@@ -219,7 +219,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-21: recorded frames sent again, before and after a later message and while its job is
+    // Recorded frames sent again, before and after a later message and while its job is
     // still queued, and whole frames reordered
 
     task wait_wire_frames(input int d, input int n);
@@ -339,7 +339,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-23: no fill slot while every slot is committed or on the wire
+    // No fill slot while every slot is committed or on the wire
 
     task test_nofill();
       logic [31:0] s, slots;
@@ -376,7 +376,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-22, receive side: reads at the full APB rate while the deframer and the receive jobs take
+    // Reads at the full APB rate while the deframer and the receive jobs take
     // the same port
 
     task test_prefetch();
@@ -430,7 +430,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-23: a send in the cycles around the take of the closing flag of the slot on the wire
+    // A send in the cycles around the take of the closing flag of the slot on the wire
 
     task test_fillmeet();
       kex_msg m0, m;
@@ -468,7 +468,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-24: receive key loads during a decrypt, a tag compare, with jobs queued and in mid-frame
+    // Receive key loads during a decrypt, a tag compare, with jobs queued and in mid-frame
 
     task rekey(input int offset, input int len, input string what);
       byte unsigned key_a[32], key_b[32];
@@ -603,7 +603,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-25: zeroize during a hash-key job, a transmit job, a decrypt job and on the wire
+    // Zeroize during a hash-key job, a transmit job, a decrypt job and on the wire
 
     task check_zeroized(input int e, input string what);
       logic [31:0] s;
@@ -805,7 +805,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-26: transmit load near the top, sends until refusal
+    // Transmit load near the top, sends until refusal
 
     task test_seqtop();
       kex_msg m;
@@ -830,7 +830,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-27 and single errors: injected errors in both slot RAMs
+    // Injected errors in both slot RAMs
 
     task wait_on_wire(input int e);
       logic [31:0] s;
@@ -914,7 +914,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-29: frames whose length disagrees with the header, and a long run without a flag
+    // Frames whose length disagrees with the header, and a long run without a flag
 
     function void stuff(ref byte unsigned raw[$], ref byte unsigned out[$]);
       out.delete();
@@ -1340,7 +1340,7 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
-    // DR-28 and the management reset: sequence numbers and floors after traffic and after reset
+    // Management reset, and sequence numbers and floors after traffic and after reset
 
     task first_access_after_reset(input int e, input string what);
       logic [31:0] s;
