@@ -199,6 +199,14 @@
         check(done - sent <= JOB_BUDGET + 4, $sformatf(
               "budget: %0d-byte transmit job took %0d cycles", len, done - sent));
 
+        // an idle framer starts the message in the first or second word it builds, which the
+        // crossing takes within three frames
+        while (taken_bytes[0] == 0 && cycle - done < 10 * 117) @(posedge pclk);
+        $display("budget: first byte of the message taken %0d cycles after the job", cycle - done);
+        check(cycle - done <= 3 * 117 + 10, $sformatf(
+              "budget: the first byte of a ready message was taken %0d cycles after its job, beyond three frames",
+              cycle - done));
+
         // the receive side: closing flag to RX_READY, within 10 frames at 100 MHz
         closed = rx_close_cycle[1];
         while (rx_close_cycle[1] == closed) @(posedge pclk);
@@ -1307,9 +1315,11 @@
       while (!rx_open[1]) @(posedge pclk);
       sw.idle(10 * period_x10 / 10);
       sw.set_ctrl(1, 2'b01);
+      sw.idle(10 * period_x10 / 10);
+      // set again in mid-frame: the deframer hunts for a flag, and the tail counts nothing
+      sw.set_ctrl(1, 2'b11);
       wait_sent(0);
       wait_line_quiet(0);
-      sw.set_ctrl(1, 2'b11);
       sw.send_new(0, 20, 0, m);
       drain("rx enable off");
       check_both("rx enable off");
