@@ -111,6 +111,13 @@ module kd_kex_rxf (
   reg [31:0] fcs;
   reg [31:0] row_buf;
 
+  // The last row of a payload can follow a full row at once. It waits a
+  // cycle, so the deframer never takes the port in two cycles in a row and
+  // a data port prefetch held up by it still arrives in time.
+  reg tail_pend;
+  reg [KD_KEX_ROW_W-1:0] tail_row;
+  reg [31:0] tail_data;
+
   wire [7:0] data_byte = esc ? rx_byte ^ KD_KEX_ESC_XOR : rx_byte;
   wire [31:0] fcs_next;
 
@@ -202,8 +209,17 @@ module kd_kex_rxf (
       mem_req    <= 1'b0;
       mem_row    <= {KD_KEX_ROW_W{1'b0}};
       mem_wdata  <= 32'd0;
+      tail_pend  <= 1'b0;
+      tail_row   <= {KD_KEX_ROW_W{1'b0}};
+      tail_data  <= 32'd0;
     end else begin
-      mem_req <= 1'b0;
+      mem_req   <= 1'b0;
+      tail_pend <= 1'b0;
+      if (tail_pend && framing && !frame_end) begin
+        mem_req   <= 1'b1;
+        mem_row   <= tail_row;
+        mem_wdata <= tail_data;
+      end
 
       // words, one at a time
       if (word_in && !line_rx_gap) begin
@@ -260,10 +276,15 @@ module kd_kex_rxf (
               end
             end
             PART_PAY: begin
-              if (row_last) begin
+              if (row_last && (index[1:0] == 2'd3)) begin
                 mem_req   <= slotted && !kill;
                 mem_row   <= {store_slot, index[KD_KEX_WORD_W+1:2]};
                 mem_wdata <= row_merged;
+                row_buf   <= 32'd0;
+              end else if (row_last) begin
+                tail_pend <= slotted && !kill;
+                tail_row  <= {store_slot, index[KD_KEX_WORD_W+1:2]};
+                tail_data <= row_merged;
                 row_buf   <= 32'd0;
               end else begin
                 row_buf <= row_merged;

@@ -155,6 +155,10 @@ module kd_kex_sva (
   ) == KD_KEX_RX_STORE) && (rxf_word < hdr_words))
   else $error("deframer write to row %h outside its slot or length", $sampled(rxf_mem_row));
 
+  a_rxf_write_spacing :
+  assert property (@(posedge clk) disable iff (in_reset) rxf_mem_req |=> !rxf_mem_req)
+  else $error("deframer took the port in two cycles in a row");
+
   a_rxf_word_spacing :
   assert property (@(posedge clk) disable iff (in_reset) line_rx_valid |-> !rxf_byte_left)
   else $error("received word before the last one was unstuffed");
