@@ -744,6 +744,34 @@
         $display("zeroize near the closing flag: %0d sent, %0d lost", sent_before, lost_before);
       end
 
+      // a word that ends in an escape, then the zeroize: the abort must still be one on the line
+      // A type of 0x7E is stuffed, which moves the escapes of the payload by one byte.
+      for (int attempt = 0; attempt < 2; attempt++) begin
+        longint unsigned start_cycle;
+        bit accepted;
+        m = new;
+        m.len = 64;
+        m.mtype = attempt ? KD_KEX_FLAG : 8'h00;
+        m.stuff_worst = 1;
+        sw.send(0, m, accepted);
+        start_cycle = cycle;
+        while (!(taken_bytes[0] > 20 && taken_last[0] == KD_KEX_ESC) && exp_wire[0].size() > 0 &&
+               cycle - start_cycle < 40000)
+          @(posedge pclk);
+        if (exp_wire[0].size() == 0) begin
+          check(attempt == 0, "zeroize after an escape: no word ended in an escape");
+          continue;
+        end
+        zeroize_end(0);
+        check_zeroized(0, "zeroize after a word that ends in an escape");
+        wait_line_quiet(0);
+        check(exp_wire[0].size() == 0, "zeroize after an escape: the message neither ended nor aborted");
+        sw.load_keys(0, m_tx_seq[0] + 1, m_tx_seq[0]);
+        drain("zeroize after an escape");
+        check_both("zeroize after an escape");
+        break;
+      end
+
       // on the wire: an abort, TX_LOST at A, an abort drop at B
       sw.send_new(0, 256, 2, m);
       m.lose_ok = 1;

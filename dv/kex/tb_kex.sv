@@ -257,6 +257,7 @@ module tb_kex;
   int underruns[ENDS];
   bit trace;
   int taken_bytes[ENDS];
+  byte unsigned taken_last[ENDS];
   longint unsigned close_take[ENDS];
   longint unsigned zeroize_cycle[ENDS];
   bit take_block[ENDS];
@@ -371,6 +372,7 @@ module tb_kex;
       // a take seen by the unit in the cycle that ends here
       if (line_tx_take[e]) begin
         xbuf[e].push_back(line_tx_word[e]);
+        taken_last[e] = line_tx_word[e][7:0];
         for (int k = 0; k < 4; k++) begin
           if (line_tx_word[e][31-8*k-:8] == KD_KEX_FLAG && taken_bytes[e] > 0) close_take[e] = cycle;
           if (line_tx_word[e][31-8*k-:8] == KD_KEX_FLAG) taken_bytes[e] = 0;
@@ -380,7 +382,10 @@ module tb_kex;
         take_want[e] <= 1'b0;
         take_hold[e] = 3 + $urandom % 3;
       end else if (!line_ready[e] || !tx_en[e]) begin
+        // The datapath side sends flags or the client's bytes meanwhile, so an escape that ended
+        // the unit's last word does not pair with the first byte it gives afterwards.
         xbuf[e].delete();
+        esc_seen[e] = 0;
         primed[e] = 0;
         take_want[e] <= 1'b0;
         take_hold[e] = 2;
