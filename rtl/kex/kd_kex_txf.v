@@ -171,6 +171,10 @@ module kd_kex_txf (
   // Zeroize withdraws the word not yet taken, so no byte of a message leaves
   // after it but the abort.
   wire stop_hit = run && zero_start;
+
+  // A 0x7D last given to the crossing already opens the abort on the line.
+  reg taken_esc;
+  wire line_esc = line_tx_take ? (line_tx_word[7:0] == KD_KEX_ESC) : taken_esc;
   wire stop_cut = active || close_asm || asm_msg || (out_msg && !line_tx_take) ||
       (abort_step != ABORT_NONE) || esc_pend;
 
@@ -272,7 +276,7 @@ module kd_kex_txf (
       close_out  <= 1'b0;
       esc_pend   <= 1'b0;
       last_flag  <= 1'b0;
-      abort_step <= stop_cut ? ABORT_ESC : ABORT_NONE;
+      abort_step <= !stop_cut ? ABORT_NONE : line_esc ? ABORT_FLAG : ABORT_ESC;
       row_valid  <= 1'b0;
       row_wait   <= 1'b0;
     end else if (ecc_hit) begin
@@ -388,19 +392,25 @@ module kd_kex_txf (
       line_tx_valid <= 1'b0;
       asm_msg       <= 1'b0;
       out_msg       <= 1'b0;
+      taken_esc     <= 1'b0;
     end else if (!run) begin
+      taken_esc     <= 1'b0;
       asm_count     <= 3'd0;
       asm_cur       <= 1'b0;
       asm_msg       <= 1'b0;
       out_msg       <= 1'b0;
       line_tx_valid <= 1'b0;
     end else if (stop_hit) begin
+      taken_esc     <= line_esc;
       asm_count     <= 3'd0;
       asm_cur       <= 1'b0;
       asm_msg       <= 1'b0;
       out_msg       <= 1'b0;
       line_tx_valid <= 1'b0;
     end else begin
+      if (line_tx_take) begin
+        taken_esc <= (line_tx_word[7:0] == KD_KEX_ESC);
+      end
       if (asm_move) begin
         line_tx_word  <= asm_word;
         line_tx_valid <= 1'b1;
