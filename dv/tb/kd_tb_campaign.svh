@@ -490,6 +490,7 @@
           position = (position + 1) % SMF_FRAMES;
         end else begin
           expected_rx(store.frames[serial].b, exp);
+          get_gcc_path(direction).expect_rx(exp, rx);
           position = store.frames[serial].b[MFAS_POS] % SMF_FRAMES;
           for (int i = 0; i < FRAME_BYTES; i++) begin
             if (rx[i] == exp[i]) continue;
@@ -642,6 +643,9 @@
     campaign_running = 1;
     switches = deck ? 0 : 1000;
     fork
+      kex_campaign_start();
+    join_none
+    fork
       rotate_keys(1, 36);
       rotate_keys(0, 44);
       watch_client(0);
@@ -722,6 +726,7 @@
         fail($sformatf("instance %s CNT_%s is %0d after %0d injections", end_index ? "B" : "A",
                        name, value, ecc_injected[end_index][buffer][double_error]));
     end
+    kex_campaign_end();
     $display("instance A counters over the campaign:%s", tb_otne.u_apb_a.counters_text());
     $display("instance B counters over the campaign:%s", tb_otne.u_apb_b.counters_text());
     report_campaign(frames);

@@ -61,6 +61,10 @@ package kd_tb_kex_pkg;
     int line_drops[KD_KEX_EV_KINDS];
     longint far_base[KD_KEX_EV_KINDS];
     int drops_allowed = 0;
+
+    // tag insertions not yet seen: the next tag that differs from the model in bit 0 of its
+    // first byte alone is taken as one
+    int tag_inject_pending = 0;
     int frames_ok = 0;
     int foreign_frames = 0;
     kd_kex_msg foreign[$];
@@ -137,6 +141,11 @@ package kd_tb_kex_pkg;
         why = $sformatf("ciphertext byte %0d is %02x, model %02x", i, kd_m_kex_rx_ev_data(
                         line_rx, i), kd_m_kex_get(i));
         return 0;
+      end
+      if (!m.inject && tag_inject_pending > 0 &&
+          kd_m_kex_rx_ev_tag(line_rx, 0) == (kd_m_kex_get_tag(0) ^ 8'h01)) begin
+        m.inject = 1;
+        tag_inject_pending--;
       end
       for (int i = 0; i < 16; i++) begin
         byte unsigned want = kd_m_kex_get_tag(i) ^ ((i == 0 && m.inject) ? 8'h01 : 8'h00);

@@ -958,6 +958,8 @@
              from_a ? "B" : "A", next, tb_otne.cycle);
   endtask
 
+  `include "kd_tb_kex_campaign.svh"
+
   task automatic run_kex_test();
     case (test)
       "kex-messages": kex_messages_test();

@@ -1204,6 +1204,9 @@ module kd_tb_tests;
       default: $fatal(1, "unknown test %s", test);
     endcase
 
+    // the campaign carries channel traffic, which takes the GCC bytes
+    if (test == "campaign") serial_in_aps = 1;
+
     // a shorter checked window, for the gate-level and coverage runs
     if ($value$plusargs("SMFS=%d", smf_wanted)) frames_wanted = 16 * smf_wanted;
     void'($value$plusargs("FRAMES=%d", frames_wanted));
