@@ -738,6 +738,8 @@
       kex_wait_delivered(0, 80);
     join
     if (!ab.delivered || !ba.delivered) fail($sformatf("no message both ways after %s", what));
+    kex_check_seq_floor(1, kex_last_delivered_seq(1), {"after ", what});
+    kex_check_seq_floor(0, kex_last_delivered_seq(0), {"after ", what});
   endtask
 
   task automatic kex_resets_test();

@@ -14,12 +14,12 @@ module tb_otne;
   // The register test stops clk through clk_hold, never by a force on clk: a force on the clock
   // net, even in a task that never runs, made the gate-level run over a hundred times slower.
   always #1176 if (!clk_hold) clk = ~clk;
-  // +PCLK_HALF_PS=20000 runs pclk at 25 MHz, the lowest rate the channel allows
-  int pclk_half_ps = 5000;
+  // +PCLK_25MHZ runs pclk at the lowest rate the channel allows. The delays stay constants,
+  // because Verilator schedules a computed delay as a possible zero delay.
   initial begin
-    void'($value$plusargs("PCLK_HALF_PS=%d", pclk_half_ps));
     #3700;
-    forever #(pclk_half_ps) pclk = ~pclk;
+    if ($test$plusargs("PCLK_25MHZ")) forever #20000 pclk = ~pclk;
+    else forever #5000 pclk = ~pclk;
   end
   always @(posedge clk) cycle <= cycle + 1;
 

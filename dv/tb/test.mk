@@ -120,7 +120,7 @@ $(eval $(call kd_tb_test,recovery-tcm,77,+TEST=recovery +TCM_LEVELS +PHASE_FIRST
 # receiver that does not release and slot RAM errors; resets, zeroize, key loads and enables in
 # mid-message; traffic keys agreed over the channel and switched.
 $(eval $(call kd_tb_test,kex-messages,81,+TEST=kex-messages,))
-$(eval $(call kd_tb_test,kex-replay,82,+TEST=kex-replay +PCLK_HALF_PS=20000,))
+$(eval $(call kd_tb_test,kex-replay,82,+TEST=kex-replay +PCLK_25MHZ,))
 $(eval $(call kd_tb_test,kex-faults,83,+TEST=kex-faults,))
 $(eval $(call kd_tb_test,kex-resets,84,+TEST=kex-resets,))
 $(eval $(call kd_tb_test,kex-rotation,85,+TEST=kex-rotation,))
