@@ -738,6 +738,8 @@
       kex_wait_delivered(0, 80);
     join
     if (!ab.delivered || !ba.delivered) fail($sformatf("no message both ways after %s", what));
+    kex_check_seq_floor(1, kex_last_delivered_seq(1), {"after ", what});
+    kex_check_seq_floor(0, kex_last_delivered_seq(0), {"after ", what});
   endtask
 
   task automatic kex_resets_test();
@@ -957,6 +959,8 @@
     $display("%s to %s now sends under the agreed key in slot %0d, cycle %0d", from_a ? "A" : "B",
              from_a ? "B" : "A", next, tb_otne.cycle);
   endtask
+
+  `include "kd_tb_kex_campaign.svh"
 
   task automatic run_kex_test();
     case (test)
