@@ -483,9 +483,12 @@ module kd_kex_slots (
         rx_seq_q[s]  <= {KD_KEX_SEQ_W{1'b0}};
         rx_tag_q[s]  <= {KD_KEX_BLK_W{1'b0}};
       end
-      fill_valid <= 1'b0;
-      fill_slot  <= {SW{1'b0}};
-      fill_words <= {(KD_KEX_WORD_W + 1) {1'b0}};
+
+      // slot 0 is the fill slot from the first access after reset
+      tx_state[0] <= KD_KEX_TX_FILL;
+      fill_valid  <= 1'b1;
+      fill_slot   <= {SW{1'b0}};
+      fill_words  <= {(KD_KEX_WORD_W + 1) {1'b0}};
     end else if (stop) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         tx_state[s] <= KD_KEX_TX_FREE;
