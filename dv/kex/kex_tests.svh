@@ -1477,7 +1477,122 @@
       check_both("reset");
     endtask
 
+    // -------------------------------------------------------------------------------------------
+    // A transmit load while a receive job runs, double errors met by the prefetch and by the
+    // framer behind an escape, and a counter at the top
+
+    // an engine write granted into the RAM of one direction, seen in mid-cycle
+    function bit engine_writes(input int e, input bit rx);
+      if (e == 0) begin
+        return g_end[0].u_kex.eng_mem_req && g_end[0].u_kex.eng_mem_we &&
+            (g_end[0].u_kex.eng_mem_dir == rx) &&
+            (rx ? g_end[0].u_kex.rx_eng_gnt : g_end[0].u_kex.tx_eng_gnt);
+      end
+      return g_end[1].u_kex.eng_mem_req && g_end[1].u_kex.eng_mem_we &&
+          (g_end[1].u_kex.eng_mem_dir == rx) &&
+          (rx ? g_end[1].u_kex.rx_eng_gnt : g_end[1].u_kex.tx_eng_gnt);
+    endfunction
+
+    task wait_engine_write(input int e, input bit rx);
+      longint unsigned start_cycle = cycle;
+      do @(negedge pclk); while (!engine_writes(e, rx) && cycle - start_cycle < 400000);
+      check(engine_writes(e, rx), $sformatf("%s: no engine write-back seen", end_name(e)));
+    endtask
+
+    task test_corners();
+      kex_msg m;
+      logic [31:0] s;
+      bit accepted;
+      int damaged_before;
+      int first;
+      longint unsigned start_cycle;
+      start(1168);
+
+      // transmit load at end B while its engine decrypts a message from end A
+      sw.send_new(0, 256, 0, m);
+      start_cycle = cycle;
+      do sw.status(1, s); while (!s[KD_KEX_ST_ENGINE_BUSY] && cycle - start_cycle < 400000);
+      check(s[KD_KEX_ST_ENGINE_BUSY], "corners: ENGINE_BUSY never set at end B");
+      sw.load_keys(1, 40, 39);
+      sw.send_new(1, 100, 0, m);
+      drain("transmit load during a receive job");
+      check_both("transmit load during a receive job");
+      check_seq(1, "transmit load during a receive job");
+
+      // A double error written back in a later word of the plaintext is found by the prefetch of
+      // that word, not when the slot becomes the read slot.
+      reader_on[1] = 0;
+      damaged_before = damaged_seen[1];
+      sw.send_new(0, 256, 0, m);
+      wait_engine_write(1, 1);
+      sw.pulse(1, "inj_rx_double");
+      damaged_ok[1] = 1;
+      reader_on[1] = 1;
+      drain("double error in a later word");
+      damaged_ok[1] = 0;
+      check(damaged_seen[1] == damaged_before + 1, $sformatf(
+            "corners: RX_DAMAGED seen %0d times, expected once", damaged_seen[1] - damaged_before));
+      count(1, KD_KEX_CNT_ECC_UNCORR);
+      check_both("double error in a later word");
+
+      // Every ciphertext byte of this message is escaped. The framer starts after one flag once
+      // TX_EN sets, so the escape of the last byte of each row fills a line word and waits there
+      // while the next row is read. A double error in any row but the first then meets a 0x7D
+      // already sent, which becomes the abort's own.
+      sw.set_ctrl(0, 2'b10);
+      m = new;
+      m.len = 256;
+      m.mtype = 8'h31;
+      m.stuff_worst = 1;
+      sw.send(0, m, accepted);
+      wait_engine_write(0, 0);
+      sw.pulse(0, "inj_tx_double");
+      sw.idle(2 * JOB_BUDGET);
+      m.lose_ok = 1;
+      m.lost_counter = KD_KEX_CNT_TX_DROP_ECC;
+      first = recorded[0].size();
+      sw.set_ctrl(0, 2'b11);
+      drain("double error behind an escape");
+      check(wire_aborts[0] == 1, $sformatf("corners: %0d aborts on the wire, expected 1",
+                                           wire_aborts[0]));
+      // The header holds no byte to escape, so a frame cut after the escape of a row's last byte
+      // is 12 + 8k - 1 bytes long, the 0x7D included.
+      check(recorded[0].size() > first && (recorded[0][first].size() - 12) % 8 == 7, $sformatf(
+            "corners: the abort came after %0d bytes, not behind an escape",
+            (recorded[0].size() > first) ? recorded[0][first].size() : 0));
+      count(0, KD_KEX_CNT_ECC_UNCORR);
+      sw.send_new(0, 10, 0, m);
+      drain("after the abort behind an escape");
+      check_both("double error behind an escape");
+    endtask
+
+    // TX_SENT of end A, preset two below the top by the caller, stops at 32 bits of ones, and a
+    // snapshot with clear restarts it
+    task test_saturation();
+      logic [31:0] value;
+      bit err;
+      kex_msg m;
+      for (int k = 0; k < 3; k++) sw.send_new(0, 20, 0, m);
+      drain("saturation");
+      sw.pulse(0, "snap");
+      sw.rd(0, KD_KEX_CNT_BASE + 8'(4 * KD_KEX_CNT_TX_SENT), value, err);
+      check(!err && value == 32'hFFFF_FFFF, $sformatf("saturation: TX_SENT %08x, expected ffffffff",
+                                                      value));
+      sw.pulse(0, "snap_clear");
+      sw.pulse(0, "snap");
+      sw.rd(0, KD_KEX_CNT_BASE + 8'(4 * KD_KEX_CNT_TX_SENT), value, err);
+      check(!err && value == 32'h0, $sformatf("saturation: TX_SENT %08x after the clear", value));
+    endtask
   endclass
+
+  // The coverage build refuses a force of a counter register from a class method, so the preset
+  // is a task of the module.
+  task preset_sent_count();
+    force g_end[0].u_kex.u_cnt.g_cnt[KD_KEX_CNT_TX_SENT].count_q = 32'hFFFF_FFFE;
+    @(posedge pclk);
+    #1;
+    release g_end[0].u_kex.u_cnt.g_cnt[KD_KEX_CNT_TX_SENT].count_q;
+  endtask
 
   kex_tests tests = new();
 
@@ -1537,6 +1652,11 @@
       "fillmeet": tests.test_fillmeet();
       "chaos": tests.test_chaos();
       "prefetch": tests.test_prefetch();
+      "corners": begin
+        tests.test_corners();
+        preset_sent_count();
+        tests.test_saturation();
+      end
       default: fail({"unknown test ", test_name});
     endcase
     $display("test %s: checks %0d errors %0d, delivered %0d and %0d, cycles %0d", test_name, checks,
