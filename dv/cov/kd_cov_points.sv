@@ -340,6 +340,215 @@ module kd_cov_tti #(
   tti_tim: cover property ((tim & ~$past(tim)) != '0);
 endmodule
 
+// Channel events at the ports of the submodules, counted as kd_kex counts them
+module kd_cov_kex (
+    input logic clk,
+    input logic rst_n,
+    input logic [11:0] tx_states,
+    input logic [11:0] rx_states,
+    input logic [2:0] tx_committed,
+    input logic line_tx_take,
+    input logic [31:0] line_tx_word,
+    input logic line_tx_underrun,
+    input logic ev_fcs,
+    input logic ev_len,
+    input logic ev_filter_replay,
+    input logic ev_tag,
+    input logic ev_overrun,
+    input logic ev_abort,
+    input logic ev_rx_ecc,
+    input logic [2:0] ev_rx_key,
+    input logic ev_deframer_key,
+    input logic [1:0] ev_tx_ecc,
+    input logic [2:0] ev_tx_lost,
+    input logic tx_ev_corr,
+    input logic tx_ev_uncorr,
+    input logic rx_ev_corr,
+    input logic rx_ev_uncorr,
+    input logic key_ld_tx,
+    input logic key_ld_rx,
+    input logic key_ld_refuse,
+    input logic job_busy
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // one bit per slot for each transition, from the state fields a cycle apart
+  logic [11:0] tx_before;
+  logic [11:0] rx_before;
+  logic [3:0] tx_move[6];
+  logic [3:0] rx_move[7];
+
+  always_ff @(posedge clk) begin
+    tx_before <= tx_states;
+    rx_before <= rx_states;
+  end
+
+  function automatic logic moved(logic [11:0] was, logic [11:0] now, int slot, logic [2:0] from,
+                                 logic [2:0] to);
+    return was[3*slot+:3] == from && now[3*slot+:3] == to;
+  endfunction
+
+  always_comb begin
+    for (int slot = 0; slot < 4; slot++) begin
+      tx_move[0][slot] = moved(tx_before, tx_states, slot, 3'd0, 3'd1);
+      tx_move[1][slot] = moved(tx_before, tx_states, slot, 3'd1, 3'd2);
+      tx_move[2][slot] = moved(tx_before, tx_states, slot, 3'd2, 3'd3);
+      tx_move[3][slot] = moved(tx_before, tx_states, slot, 3'd2, 3'd0);
+      tx_move[4][slot] = moved(tx_before, tx_states, slot, 3'd3, 3'd4);
+      tx_move[5][slot] = moved(tx_before, tx_states, slot, 3'd4, 3'd0);
+      rx_move[0][slot] = moved(rx_before, rx_states, slot, 3'd0, 3'd1);
+      rx_move[1][slot] = moved(rx_before, rx_states, slot, 3'd1, 3'd2);
+      rx_move[2][slot] = moved(rx_before, rx_states, slot, 3'd1, 3'd0);
+      rx_move[3][slot] = moved(rx_before, rx_states, slot, 3'd2, 3'd3);
+      rx_move[4][slot] = moved(rx_before, rx_states, slot, 3'd2, 3'd0);
+      rx_move[5][slot] = moved(rx_before, rx_states, slot, 3'd3, 3'd4);
+      rx_move[6][slot] = moved(rx_before, rx_states, slot, 3'd4, 3'd0);
+    end
+  end
+
+  // drop causes
+  kex_drop_fcs: cover property (ev_fcs);
+  kex_drop_len: cover property (ev_len);
+  kex_drop_replay: cover property (ev_filter_replay);
+  kex_drop_tag: cover property (ev_tag);
+  kex_drop_overrun: cover property (ev_overrun);
+  kex_drop_abort: cover property (ev_abort);
+  kex_drop_rx_ecc: cover property (ev_rx_ecc);
+  kex_drop_key_slot: cover property (ev_rx_key != 0);
+  kex_drop_key_deframer: cover property (ev_deframer_key);
+  kex_drop_tx_ecc: cover property (ev_tx_ecc != 0);
+  kex_tx_lost: cover property (ev_tx_lost != 0);
+
+  // slot transitions
+  kex_tx_free_fill: cover property (tx_move[0] != 0);
+  kex_tx_fill_queued: cover property (tx_move[1] != 0);
+  kex_tx_queued_ready: cover property (tx_move[2] != 0);
+  kex_tx_queued_free: cover property (tx_move[3] != 0);
+  kex_tx_ready_wire: cover property (tx_move[4] != 0);
+  kex_tx_wire_free: cover property (tx_move[5] != 0);
+  kex_rx_free_store: cover property (rx_move[0] != 0);
+  kex_rx_store_queued: cover property (rx_move[1] != 0);
+  kex_rx_store_free: cover property (rx_move[2] != 0);
+  kex_rx_queued_ready: cover property (rx_move[3] != 0);
+  kex_rx_queued_free: cover property (rx_move[4] != 0);
+  kex_rx_ready_read: cover property (rx_move[5] != 0);
+  kex_rx_read_free: cover property (rx_move[6] != 0);
+
+  // every slot committed while the line takes message bytes
+  kex_tx_queue_full: cover property (tx_committed == 3'd4 && line_tx_take &&
+                                     line_tx_word != 32'h7E7E_7E7E);
+  kex_underrun: cover property (line_tx_underrun);
+
+  kex_ecc_single_tx: cover property (tx_ev_corr);
+  kex_ecc_double_tx: cover property (tx_ev_uncorr);
+  kex_ecc_single_rx: cover property (rx_ev_corr);
+  kex_ecc_double_rx: cover property (rx_ev_uncorr);
+
+  kex_tx_load_during_job: cover property (key_ld_tx && !key_ld_refuse && job_busy);
+  kex_rx_load_during_job: cover property (key_ld_rx && job_busy);
+endmodule
+
+// Refused accesses of the register window, one point per cause in the register map
+module kd_cov_kex_regs (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_req,
+    input logic reg_write,
+    input logic reg_err,
+    input logic strb_ok,
+    input logic sel_send,
+    input logic sel_tx_data,
+    input logic sel_rx_data,
+    input logic sel_cmd,
+    input logic cmd_release,
+    input logic cmd_zeroize,
+    input logic fill_valid,
+    input logic zero_busy,
+    input logic [8:0] len_field,
+    input logic [8:0] fill_bytes,
+    input logic [6:0] fill_words,
+    input logic tx_key_valid,
+    input logic tx_key_busy,
+    input logic [63:0] tx_seq,
+    input logic rd_valid
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic send;
+  logic data;
+  assign send = reg_req && reg_write && sel_send && reg_err;
+  assign data = reg_req && reg_write && sel_tx_data && reg_err;
+
+  kex_refused_send_no_fill: cover property (send && !fill_valid);
+  kex_refused_send_length: cover property (send && fill_valid &&
+                                           (len_field == 0 || len_field > 9'd256));
+  kex_refused_send_unwritten: cover property (send && fill_valid && len_field != 0 &&
+                                              len_field <= 9'd256 && len_field > fill_bytes);
+  kex_refused_send_no_key: cover property (send && !tx_key_valid && !tx_key_busy);
+  kex_refused_send_key_busy: cover property (send && tx_key_busy);
+  kex_refused_send_zeroize: cover property (send && zero_busy);
+  kex_refused_send_exhausted: cover property (send && &tx_seq);
+  kex_refused_data_no_fill: cover property (data && !fill_valid);
+  kex_refused_data_full: cover property (data && fill_valid && fill_words == 7'd64);
+  kex_refused_data_strobe: cover property (data && !strb_ok);
+  kex_refused_rx_data: cover property (reg_req && !reg_write && sel_rx_data && !rd_valid);
+  kex_refused_release: cover property (reg_req && reg_write && sel_cmd && cmd_release && !rd_valid);
+  kex_refused_cmd_empty: cover property (reg_req && reg_write && sel_cmd && !cmd_release &&
+                                         !cmd_zeroize);
+endmodule
+
+// A transmit channel key load refused for the channel's own reasons, which kd_kex signals and the
+// command register turns into pslverr
+module kd_cov_kex_load (
+    input logic clk,
+    input logic rst_n,
+    input logic chan_write,
+    input logic refuse
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  kex_key_load_refused: cover property (chan_write && refuse);
+endmodule
+
+// A zeroize that stops the engine, by the kind of the job it stops
+module kd_cov_kex_eng (
+    input logic clk,
+    input logic rst_n,
+    input logic stop,
+    input logic busy,
+    input logic [1:0] kind
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  kex_zeroize_tx_job: cover property (stop && busy && kind == 2'd0);
+  kex_zeroize_rx_job: cover property (stop && busy && kind == 2'd1);
+  kex_zeroize_hkey_job: cover property (stop && busy && kind == 2'd2);
+endmodule
+
+// A data read that takes its word in the cycle the prefetch brings it from the RAM, which is the
+// fastest that APB reads can follow each other
+module kd_cov_kex_port (
+    input logic clk,
+    input logic rst_n,
+    input logic rxd_acc,
+    input logic pf_ready,
+    input logic pf_arrive
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  kex_prefetch_full_rate: cover property (rxd_acc && !pf_ready && pf_arrive);
+endmodule
+
 bind kd_lrx kd_cov_lrx u_cov_lrx (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -488,6 +697,83 @@ bind kd_tti kd_cov_tti #(
     .grant_rx      (grant_rx),
     .grant_win     (grant_win),
     .op_addr       (op_addr)
+);
+
+bind kd_kex kd_cov_kex u_cov_kex (
+    .clk             (pclk),
+    .rst_n           (presetn),
+    .tx_states       (tx_states),
+    .rx_states       (rx_states),
+    .tx_committed    (tx_committed),
+    .line_tx_take    (line_tx_take),
+    .line_tx_word    (line_tx_word),
+    .line_tx_underrun(line_tx_underrun),
+    .ev_fcs          (rxf_ev_fcs),
+    .ev_len          (rxf_ev_len),
+    .ev_filter_replay(rxf_ev_replay),
+    .ev_tag          (ev_tag),
+    .ev_overrun      (rxf_ev_overrun),
+    .ev_abort        (rxf_ev_abort),
+    .ev_rx_ecc       (ev_rx_ecc),
+    .ev_rx_key       (ev_rx_key),
+    .ev_deframer_key (rxf_ev_key),
+    .ev_tx_ecc       (ev_tx_ecc),
+    .ev_tx_lost      (ev_tx_lost),
+    .tx_ev_corr      (tx_ev_corr),
+    .tx_ev_uncorr    (tx_ev_uncorr),
+    .rx_ev_corr      (rx_ev_corr),
+    .rx_ev_uncorr    (rx_ev_uncorr),
+    .key_ld_tx       (key_ld_tx),
+    .key_ld_rx       (key_ld_rx),
+    .key_ld_refuse   (key_ld_refuse),
+    .job_busy        (job_busy)
+);
+
+bind kd_kex_regs kd_cov_kex_regs u_cov_kex_regs (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .reg_req     (reg_req),
+    .reg_write   (reg_write),
+    .reg_err     (reg_err),
+    .strb_ok     (strb_ok),
+    .sel_send    (sel_send),
+    .sel_tx_data (sel_tx_data),
+    .sel_rx_data (sel_rx_data),
+    .sel_cmd     (sel_cmd),
+    .cmd_release (cmd_release),
+    .cmd_zeroize (cmd_zeroize),
+    .fill_valid  (fill_valid),
+    .zero_busy   (zero_busy),
+    .len_field   (len_field),
+    .fill_bytes  (fill_bytes),
+    .fill_words  (fill_words),
+    .tx_key_valid(tx_key_valid),
+    .tx_key_busy (tx_key_busy),
+    .tx_seq      (tx_seq),
+    .rd_valid    (rd_valid)
+);
+
+bind kd_kex_eng kd_cov_kex_eng u_cov_kex_eng (
+    .clk  (pclk),
+    .rst_n(presetn),
+    .stop (stop),
+    .busy (job_busy),
+    .kind (eng_kind)
+);
+
+bind kd_kex_port kd_cov_kex_port u_cov_kex_port (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rxd_acc  (rxd_acc),
+    .pf_ready (pf_ready),
+    .pf_arrive(pf_arrive)
+);
+
+bind kd_mgt_regs kd_cov_kex_load u_cov_kex_load (
+    .clk       (pclk),
+    .rst_n     (presetn),
+    .chan_write(access && pwrite && sel_cmd && cmd_chan && cmd_one_hot && !cmd_dir_rx),
+    .refuse    (kex_key_ld_refuse)
 );
 
 `default_nettype wire

@@ -3,7 +3,7 @@
 COV_BUILD := $(BUILD)/cov
 COV_MIN := 90
 # sources that must reach COV_MIN each, not only in the figure of their folder
-COV_EACH := rtl/tcm/ rtl/tti/ rtl/common/kd_ram_1p.v
+COV_EACH := rtl/tcm/ rtl/tti/ rtl/common/kd_ram_1p.v rtl/kex/ rtl/mgt/kd_mgt_kex.v
 COV_OPT ?= -O1
 COV_TIMEOUT ?= 2400
 
@@ -18,13 +18,15 @@ COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --
 	-LDFLAGS $(abspath $(COV_MODEL)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(COV_MODEL)))
 
 # testbenches: file list and top; tb is the top-level bench shared by every top-level run
-COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain lrx ltx ltx_lrx mgt ohp sec line_check tcm tti
+COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain kex kex_eng lrx ltx ltx_lrx mgt ohp sec line_check tcm tti
 cov_list_aes := dv/aes/tb_aes.f
 cov_list_fenc := dv/fec/tb_fenc.f
 cov_list_fdec := dv/fec/tb_fdec.f
 cov_list_fec_chain := dv/fec/tb_fec_chain.f
 cov_list_frm := dv/frm/tb_frm.f
 cov_list_frm_chain := dv/frm/tb_frm_chain.f
+cov_list_kex := dv/kex/tb_kex.f
+cov_list_kex_eng := dv/kex_eng/tb_kex_eng.f
 cov_list_lrx := dv/lrx/tb_lrx.f
 cov_list_ltx := dv/ltx/tb_ltx.f
 cov_list_ltx_lrx := dv/ltx/tb_ltx_lrx.f
@@ -40,13 +42,20 @@ cov_control_tb := dv/cov/top.vlt
 cov_control_sec := dv/cov/sec.vlt
 cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
 
+# The engine bench calls the OpenSSL reference through DPI, so it links a copy of that library
+# beside the model's, in the folder the rpath names.
+COV_KEX_REF := $(COV_BUILD)/model/libkdkexref
+cov_libs_kex_eng := $(COV_KEX_REF).so
+cov_flags_kex_eng := -LDFLAGS $(abspath $(COV_KEX_REF)).so
+
 # Runs are named bench-tag. The unit runs repeat the seeds and plusargs of their simulator runs.
 # The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
 # plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
 COV_UNIT_RUNS = $(filter-out $(COV_UNIT_SKIP),fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr \
 	frm-txg frm-rx frm_chain-1 ltx-1 ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 tcm-1 tcm-5 \
 	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS)) \
-	$(addprefix tti-,$(TTI_TESTS)) tti-basic_frame408)
+	$(addprefix tti-,$(TTI_TESTS)) tti-basic_frame408 kex_eng-1 \
+	$(addprefix kex-,$(COV_KEX_RUNS)))
 
 # Unit runs that reach no line, branch, cover point or bin that the other runs miss. The merge of
 # all runs and the merge without these give the same report but for the hit counts (README.rst).
@@ -68,6 +77,10 @@ COV_TB_RUNS := campaign zeroize
 # across its wrap. Only the top-level bring-up reached that point before.
 COV_LRX_RUNS := cut.36.82
 cov_args_lrx-cut.36.82 := +MODE=cut +SEED=36 +VALID=82 +CUT_FRAME=238
+
+# The key-exchange runs that together reach every point that all runs of test-kex-unit reach
+# (README.rst). The others add no line, branch or cover point.
+COV_KEX_RUNS := corners refusals drops overrun replay enables seqtop ecc nofill zeroize.2 rxkey
 
 COV_RUNS = $(addprefix tb-,$(COV_TB_RUNS)) $(COV_UNIT_RUNS)
 COV_DATS = $(addprefix $(COV_BUILD)/dat/,$(addsuffix .dat,$(COV_RUNS)))
@@ -95,19 +108,23 @@ cov_seed_frm-rx := 3
 cov_seed = $(or $(cov_seed_$(1)),$(cov_seed_by_bench))
 cov_seed_by_bench = $(if $(filter tb,$(call cov_bench,$(1))),$(tb_seed_$(call cov_tag,$(1))),$(if \
 	$(filter lrx,$(call cov_bench,$(1))),$(call lrx_arg,2,$(call cov_tag,$(1))),$(if \
-	$(filter sec line_check tti,$(call cov_bench,$(1))),1,$(call cov_tag,$(1)))))
+	$(filter kex,$(call cov_bench,$(1))),$(call kex_seed,$(call cov_tag,$(1))),$(if \
+	$(filter sec line_check tti,$(call cov_bench,$(1))),1,$(call cov_tag,$(1))))))
 
 cov_args_frm-scr := +SEED=1 +PART=scr
 cov_args_frm-txg := +SEED=2 +PART=txg
 cov_args_frm-rx := +SEED=3 +PART=rx
 cov_seed_tti-basic_frame408 := 2
 cov_args_tti-basic_frame408 := +TEST=basic +PERIOD=408
+# key-exchange runs are named test.seed as in dv/kex/test.mk, seed 1 when the name has none
+kex_seed = $(or $(word 2,$(subst ., ,$(1))),1)
+cov_args_kex = +TEST=$(word 1,$(subst ., ,$(1))) +SEED=$(call kex_seed,$(1))
 cov_args_lrx = +MODE=$(call lrx_arg,1,$(1)) +SEED=$(call lrx_arg,2,$(1)) +VALID=$(call lrx_arg,3,$(1)) \
 	$(if $(call lrx_arg,4,$(1)),+START=$(call lrx_arg,4,$(1)) +FRAMES=12)
 cov_args = $(or $(cov_args_$(1)),$(call cov_args_by_bench,$(call cov_bench,$(1)),$(call cov_tag,$(1))))
 cov_args_by_bench = $(if $(filter tb,$(1)),$(tb_cov_args_$(2)) $(tb_args_$(2)),$(if \
-	$(filter lrx,$(1)),$(call cov_args_lrx,$(2)),$(if $(filter sec tti,$(1)),+TEST=$(2),$(if \
-	$(filter $(COV_SEEDED),$(1)),+SEED=$(2)))))
+	$(filter lrx,$(1)),$(call cov_args_lrx,$(2)),$(if $(filter kex,$(1)),$(call cov_args_kex,$(2)),$(if \
+	$(filter sec tti,$(1)),+TEST=$(2),$(if $(filter $(COV_SEEDED),$(1)),+SEED=$(2))))))
 COV_SEEDED := aes frm_chain ltx ltx_lrx mgt ohp tcm
 
 # Every register and every testbench variable without an initializer starts from a random value
@@ -125,7 +142,7 @@ coverage-build: $(addprefix $(COV_BUILD)/obj/,$(addsuffix /sim,$(COV_BENCHES)))
 # lists them, or when its commands change, which a stamp of them shows.
 -include $(wildcard $(COV_BUILD)/dep/*.d)
 
-cov_build_command = $(COV_VERILATE) $(call cov_control,$(1)) -f $(cov_list_$(1)) --top-module $(call cov_top,$(1)) $(COV_OPT)
+cov_build_command = $(COV_VERILATE) $(call cov_control,$(1)) $(cov_flags_$(1)) -f $(cov_list_$(1)) --top-module $(call cov_top,$(1)) $(COV_OPT)
 
 FORCE:
 
@@ -160,12 +177,16 @@ $(COV_MODEL).so: $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c $(MODEL_DIR)/kd_model_
 	@$(CC) $(MODEL_CFLAGS) -shared -o $@.$$$$ $(MODEL_SRC) $(MODEL_DIR)/kd_model_dpi.c \
 	  $(MODEL_DIR)/kd_model_fixed.c -lcrypto && mv $@.$$$$ $@
 
+$(COV_KEX_REF).so: dv/kex_eng/kd_kex_ref.c
+	@mkdir -p $(@D)
+	@$(CC) $(MODEL_CFLAGS) -shared -o $@.$$$$ $< -lcrypto && mv $@.$$$$ $@
+
 # Verilation needs nothing that another job makes, so it starts the first time the walk meets it.
 $(COV_BUILD)/obj/%/verilated: $$(call cov_stale,$(COV_BUILD)/command/$$*,$$(call cov_build_command,$$*))
 	@rm -rf $(@D) $(COV_BUILD)/dep/$*.d
 	@mkdir -p $(COV_BUILD)/log $(COV_BUILD)/dep $(@D)
 	@echo "verilate $*"
-	@start=$$(date +%s); $(COV_VERILATE) $(call cov_control,$*) -f $(cov_list_$*) dv/cov/kd_cov_points.sv --top-module $(call cov_top,$*) \
+	@start=$$(date +%s); $(COV_VERILATE) $(call cov_control,$*) $(cov_flags_$*) -f $(cov_list_$*) dv/cov/kd_cov_points.sv --top-module $(call cov_top,$*) \
 	  -Mdir $(@D) -o sim > $(COV_BUILD)/log/build_$*.log 2>&1 || { grep -m 10 '%Error' $(COV_BUILD)/log/build_$*.log; \
 	  echo "FAIL coverage build $*"; exit 1; }; \
 	  echo "verilated in $$(( $$(date +%s) - start )) s" >> $(COV_BUILD)/log/build_$*.log
@@ -178,7 +199,7 @@ $(COV_BUILD)/obj/%/verilated: $$(call cov_stale,$(COV_BUILD)/command/$$*,$$(call
 # the other make builds it. The objects go first, because their own rules do not see a change of
 # compile.mk.
 $(COV_BUILD)/obj/%/sim: $(COV_BUILD)/obj/%/verilated dv/cov/compile.mk \
-	$$(if $$(filter $(COV_FIRST_BENCHES),$$*),,$(COV_RUNTIME)/done) | $(COV_MODEL).so
+	$$(if $$(filter $(COV_FIRST_BENCHES),$$*),,$(COV_RUNTIME)/done) | $(COV_MODEL).so $$(cov_libs_$$*)
 	@rm -f $(@D)/*.o $(@D)/*.gch $@
 	@echo "compile $*"
 	@test -f $(COV_RUNTIME)/done && $(call cov_runtime_settings,$(@D)) | cmp -s - $(COV_RUNTIME)/settings && \
@@ -190,7 +211,7 @@ $(COV_BUILD)/obj/%/sim: $(COV_BUILD)/obj/%/verilated dv/cov/compile.mk \
 
 # A run passes as in make test, by exit code 0 and a KD-PASS line, within COV_TIMEOUT seconds. It
 # is repeated when its bench or the model is rebuilt, or when its command changes.
-$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(COV_MODEL).so \
+$(COV_BUILD)/dat/%.dat: $(COV_BUILD)/obj/$$(call cov_bench,$$*)/sim $(COV_MODEL).so $$(cov_libs_$$(call cov_bench,$$*)) \
 	$$(call cov_stale,$(COV_BUILD)/run/$$*,$$(call cov_run,$$(call cov_bench,$$*),$$*))
 	@mkdir -p $(@D) $(COV_BUILD)/log
 	@echo "coverage run $*"
