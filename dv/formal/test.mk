@@ -170,3 +170,18 @@ formal: formal-tti
 
 formal-tti:
 	$(call kd_sby,tti,,tti)
+
+# Key-exchange channel: slot states and orders, sequence numbers and floor, job queue
+
+.PHONY: formal-kex_slots formal-kex_keys formal-kex_queue
+FORMAL_PROOFS += kex_slots kex_keys kex_queue
+formal: formal-kex_slots formal-kex_keys formal-kex_queue
+
+formal-kex_slots:
+	$(call kd_sby,kex_slots,prove cover,kex_slots)
+
+formal-kex_keys:
+	$(call kd_sby,kex_keys,prove cover,kex_keys)
+
+formal-kex_queue:
+	$(call kd_sby,kex_queue,prove cover,kex_queue)
