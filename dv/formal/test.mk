@@ -193,6 +193,8 @@ test-formal-kex-slots: model-lib
 	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,2,+TEST=zeroize,$(BUILD)/test/formal_kex_slots_zeroize.log)
 	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,3,+TEST=rxkey,$(BUILD)/test/formal_kex_slots_rxkey.log)
 	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,4,+TEST=linecut,$(BUILD)/test/formal_kex_slots_linecut.log)
+	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,5,+TEST=errors,$(BUILD)/test/formal_kex_slots_errors.log)
+	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,6,+TEST=overrun,$(BUILD)/test/formal_kex_slots_overrun.log)
 
 TESTS += test-formal-kex-keys
 test-formal-kex-keys: model-lib

@@ -9,6 +9,11 @@ module kd_fv_kex_slots_sva (
     input logic        rst_n,
     input logic        stop,
     input logic        send_acc,
+    input logic        txd_acc,
+    input logic        rxd_acc,
+    input logic        release_acc,
+    input logic        msg_ecc,
+    input logic        store_start,
     input logic [ 1:0] fill_slot,
     input logic        fill_valid,
     input logic        close_ok,
@@ -226,6 +231,34 @@ module kd_fv_kex_slots_sva (
       tx_state[fill_slot] == KD_KEX_TX_FILL)
   else $error("data port write to row %h outside the fill slot", txm_row);
 
+  // What the proof assumes of the framer, deframer, APB and RAM port, checked here in the whole
+  // channel
+  logic apb_last;
+  int   store_age;
+
+  always_ff @(posedge clk) begin
+    apb_last <= send_acc || txd_acc || rxd_acc || release_acc;
+    if (store_start) store_age <= 0;
+    else store_age <= store_age + 1;
+  end
+
+  a_env_apb_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_last |-> !(send_acc || txd_acc || rxd_acc || release_acc))
+  else $error("data port or command accepted in two adjacent cycles");
+
+  a_env_ecc_on_wire :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_ecc |-> tx_state[cur_slot] == KD_KEX_TX_WIRE)
+  else $error("double error on a message not yet on the wire");
+
+  a_env_close_after_store :
+  assert property (@(posedge clk) disable iff (!rst_n) close_ok |-> store_age >= 7)
+  else $error("frame closed %0d cycles after its first byte", store_age);
+
+  a_env_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) txm_req && !txm_gnt |=> !txm_req || txm_gnt)
+  else $error("data port write waited two cycles");
+
 endmodule
 
 bind kd_kex_slots kd_fv_kex_slots_sva u_fv_slots_sva (
@@ -233,6 +266,11 @@ bind kd_kex_slots kd_fv_kex_slots_sva u_fv_slots_sva (
     .rst_n         (rst_n),
     .stop          (stop),
     .send_acc      (send_acc),
+    .txd_acc       (txd_acc),
+    .rxd_acc       (rxd_acc),
+    .release_acc   (release_acc),
+    .msg_ecc       (msg_ecc),
+    .store_start   (store_start),
     .fill_slot     (fill_slot),
     .fill_valid    (fill_valid),
     .close_ok      (close_ok),
