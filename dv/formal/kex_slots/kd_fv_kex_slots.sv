@@ -510,6 +510,42 @@ module kd_fv_kex_slots (
     end
   endgenerate
 
+  // A new fill slot is the lowest free slot, counting one freed in the same cycle. A new store slot
+  // is the lowest slot that was free before the cycle.
+  reg fill_lowest;
+  reg store_lowest;
+  reg fill_missing;
+
+  always @* begin
+    fill_lowest  = 1'b1;
+    store_lowest = 1'b1;
+    fill_missing = !stop_before_q;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (tx_before_q[slot] == KD_KEX_TX_FILL) fill_missing = 1'b0;
+      for (other = 0; other < slot; other = other + 1) begin
+        if (tx_fill[slot] && tx_before_q[slot] != KD_KEX_TX_FILL && tx_state[other] == KD_KEX_TX_FREE)
+          fill_lowest = 1'b0;
+        if (rx_state[slot] == KD_KEX_RX_STORE && rx_before_q[slot] != KD_KEX_RX_STORE &&
+            rx_before_q[other] == KD_KEX_RX_FREE)
+          store_lowest = 1'b0;
+      end
+    end
+    if (fill_missing) begin
+      fill_missing = 1'b0;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (tx_before_q[slot] == KD_KEX_TX_FREE) fill_missing = 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n && checked_q) begin
+      a_fill_lowest : assert (fill_lowest);
+      a_fill_taken : assert (!fill_missing || fill_valid);
+      a_store_lowest : assert (store_lowest);
+    end
+  end
+
   wire [2:0] fill_count = {2'd0, tx_fill[0]} + {2'd0, tx_fill[1]} + {2'd0, tx_fill[2]} +
       {2'd0, tx_fill[3]};
   wire [2:0] read_count = {2'd0, rx_read[0]} + {2'd0, rx_read[1]} + {2'd0, rx_read[2]} +

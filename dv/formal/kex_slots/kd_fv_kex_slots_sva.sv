@@ -231,6 +231,46 @@ module kd_fv_kex_slots_sva (
       tx_state[fill_slot] == KD_KEX_TX_FILL)
   else $error("data port write to row %h outside the fill slot", txm_row);
 
+  // new fill and store slots are the lowest free ones, and a fill slot follows a cycle without one
+  logic fill_lowest;
+  logic store_lowest;
+  logic fill_missing;
+
+  always_comb begin
+    fill_lowest  = 1'b1;
+    store_lowest = 1'b1;
+    fill_missing = !stop_before;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (tx_before[slot] == KD_KEX_TX_FILL) fill_missing = 1'b0;
+      for (int other = 0; other < slot; other++) begin
+        if (tx_state[slot] == KD_KEX_TX_FILL && tx_before[slot] != KD_KEX_TX_FILL &&
+            tx_state[other] == KD_KEX_TX_FREE)
+          fill_lowest = 1'b0;
+        if (rx_state[slot] == KD_KEX_RX_STORE && rx_before[slot] != KD_KEX_RX_STORE &&
+            rx_before[other] == KD_KEX_RX_FREE)
+          store_lowest = 1'b0;
+      end
+    end
+    if (fill_missing) begin
+      fill_missing = 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (tx_before[slot] == KD_KEX_TX_FREE) fill_missing = 1'b1;
+      end
+    end
+  end
+
+  a_fill_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> fill_lowest)
+  else $error("a new fill slot is not the lowest free slot");
+
+  a_fill_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) checked && fill_missing |-> fill_valid)
+  else $error("no fill slot taken although a slot was free");
+
+  a_store_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> store_lowest)
+  else $error("a frame took a slot above the lowest free one");
+
   // What the proof assumes of the framer, deframer, APB and RAM port, checked here in the whole
   // channel
   logic apb_last;
