@@ -544,6 +544,9 @@ module kd_fv_kex_slots (
       a_fill_taken : assert (!fill_missing || fill_valid);
       a_store_lowest : assert (store_lowest);
     end
+    if (rst_n) begin
+      a_queue_room : assert (!(u_dut.push && !stop && u_dut.queue_full));
+    end
   end
 
   wire [2:0] fill_count = {2'd0, tx_fill[0]} + {2'd0, tx_fill[1]} + {2'd0, tx_fill[2]} +
