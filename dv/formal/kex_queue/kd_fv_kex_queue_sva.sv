@@ -14,7 +14,11 @@ module kd_fv_kex_queue_sva (
     input logic       pop,
     input logic       head_valid,
     input logic [4:0] head_entry,
-    input logic       dead_any
+    input logic       dead_any,
+    input logic       empty,
+    input logic [3:0] count,
+    input logic [9:0] live,
+    input logic [49:0] entries
 );
 
   `include "kd_kex.vh"
@@ -38,6 +42,24 @@ module kd_fv_kex_queue_sva (
       list = kept;
     end
   end
+
+  // live entries of the queue in order
+  logic [4:0] live_list[$];
+
+  always_comb begin
+    live_list.delete();
+    for (int index = 0; index < 10; index++) begin
+      if (index < count && live[index]) live_list.push_back(entries[5*index+:5]);
+    end
+  end
+
+  a_same_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) live_list == list)
+  else $error("the live queue entries are not the jobs requested and not started");
+
+  a_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == 0) && (!empty || list.size() == 0))
+  else $error("queue empty flag disagrees with its jobs");
 
   a_head_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |->
@@ -65,5 +87,10 @@ bind kd_kex_queue kd_fv_kex_queue_sva u_fv_queue_sva (
     .pop       (pop),
     .head_valid(head_valid),
     .head_entry(head_entry),
-    .dead_any  (dead_any)
+    .dead_any  (dead_any),
+    .empty     (empty),
+    .count     (count),
+    .live      (live),
+    .entries   ({entry[9], entry[8], entry[7], entry[6], entry[5], entry[4], entry[3], entry[2], entry[1],
+                 entry[0]})
 );

@@ -114,7 +114,8 @@ module kd_fv_kex_slots_sva (
     end
   end
 
-  logic steps_ok;
+  logic tx_steps_ok;
+  logic rx_steps_ok;
   logic wire_in_order;
   logic ready_in_order;
   logic read_in_order;
@@ -124,10 +125,11 @@ module kd_fv_kex_slots_sva (
   int   read_count;
 
   always_comb begin
-    steps_ok = 1'b1;
+    tx_steps_ok = 1'b1;
+    rx_steps_ok = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!tx_step_ok(tx_before[slot], tx_state[slot], stop_before)) steps_ok = 1'b0;
-      if (!rx_step_ok(rx_before[slot], rx_state[slot], stop_before)) steps_ok = 1'b0;
+      if (!tx_step_ok(tx_before[slot], tx_state[slot], stop_before)) tx_steps_ok = 1'b0;
+      if (!rx_step_ok(rx_before[slot], rx_state[slot], stop_before)) rx_steps_ok = 1'b0;
     end
 
     wire_in_order = 1'b1;
@@ -189,21 +191,31 @@ module kd_fv_kex_slots_sva (
     end
   end
 
-  a_slot_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) checked |-> steps_ok)
-  else $error("a slot took a step outside its state table");
+  a_tx_step :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> tx_steps_ok)
+  else $error("a transmit slot took a step outside its state table");
+
+  a_rx_step :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> rx_steps_ok)
+  else $error("a receive slot took a step outside its state table");
 
   a_one_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_count <= 1)
+  else $error("more than one fill slot");
+
+  a_fill_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_count <= 1 && fill_valid == (fill_count == 1) &&
-      (!fill_valid || tx_state[fill_slot] == KD_KEX_TX_FILL))
-  else $error("more than one fill slot, or the fill slot is not FILL");
+      fill_valid == (fill_count == 1) && (!fill_valid || tx_state[fill_slot] == KD_KEX_TX_FILL))
+  else $error("the fill slot shown is not the FILL slot");
 
   a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_count <= 1)
+  else $error("more than one read slot");
+
+  a_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_count <= 1 && rd_valid == (read_count == 1) &&
-      (!rd_valid || rx_state[rd_slot] == KD_KEX_RX_READ))
-  else $error("more than one read slot, or the read slot is not READ");
+      rd_valid == (read_count == 1) && (!rd_valid || rx_state[rd_slot] == KD_KEX_RX_READ))
+  else $error("the read slot is not the READ slot");
 
   a_wire_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) wire_in_order)
