@@ -186,28 +186,34 @@ formal-kex_keys:
 formal-kex_queue:
 	$(call kd_sby,kex_queue,prove cover,kex_queue)
 
-# the channel smoke bench with the proof's properties bound in
+# the proofs' models with random choices, then the channel smoke bench with the same checkers bound in
 TESTS += test-formal-kex-slots
 test-formal-kex-slots: model-lib
-	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,1,+TEST=basic,$(BUILD)/test/formal_kex_slots_basic.log)
-	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,2,+TEST=zeroize,$(BUILD)/test/formal_kex_slots_zeroize.log)
-	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,3,+TEST=rxkey,$(BUILD)/test/formal_kex_slots_rxkey.log)
-	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,4,+TEST=linecut,$(BUILD)/test/formal_kex_slots_linecut.log)
-	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,5,+TEST=errors,$(BUILD)/test/formal_kex_slots_errors.log)
-	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_kex_smoke,6,+TEST=overrun,$(BUILD)/test/formal_kex_slots_overrun.log)
+	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_fv_kex_slots,1,,$(BUILD)/test/formal_kex_slots.log)
+	$(call kd_sim,dv/formal/kex_slots/tb_fv_kex_slots.f,tb_fv_kex_slots,2,,$(BUILD)/test/formal_kex_slots_seed2.log)
+	$(call kd_sim,dv/formal/kex_slots/smoke_kex_slots.f,tb_kex_smoke,1,+TEST=basic,$(BUILD)/test/formal_kex_slots_basic.log)
+	$(call kd_sim,dv/formal/kex_slots/smoke_kex_slots.f,tb_kex_smoke,2,+TEST=zeroize,$(BUILD)/test/formal_kex_slots_zeroize.log)
+	$(call kd_sim,dv/formal/kex_slots/smoke_kex_slots.f,tb_kex_smoke,3,+TEST=rxkey,$(BUILD)/test/formal_kex_slots_rxkey.log)
+	$(call kd_sim,dv/formal/kex_slots/smoke_kex_slots.f,tb_kex_smoke,4,+TEST=linecut,$(BUILD)/test/formal_kex_slots_linecut.log)
+	$(call kd_sim,dv/formal/kex_slots/smoke_kex_slots.f,tb_kex_smoke,5,+TEST=errors,$(BUILD)/test/formal_kex_slots_errors.log)
+	$(call kd_sim,dv/formal/kex_slots/smoke_kex_slots.f,tb_kex_smoke,6,+TEST=overrun,$(BUILD)/test/formal_kex_slots_overrun.log)
 
 TESTS += test-formal-kex-keys
 test-formal-kex-keys: model-lib
-	$(call kd_sim,dv/formal/kex_keys/tb_fv_kex_keys.f,tb_kex_smoke,1,+TEST=basic,$(BUILD)/test/formal_kex_keys_basic.log)
-	$(call kd_sim,dv/formal/kex_keys/tb_fv_kex_keys.f,tb_kex_smoke,2,+TEST=replay,$(BUILD)/test/formal_kex_keys_replay.log)
-	$(call kd_sim,dv/formal/kex_keys/tb_fv_kex_keys.f,tb_kex_smoke,3,+TEST=rxkey,$(BUILD)/test/formal_kex_keys_rxkey.log)
-	$(call kd_sim,dv/formal/kex_keys/tb_fv_kex_keys.f,tb_kex_smoke,4,+TEST=zeroize,$(BUILD)/test/formal_kex_keys_zeroize.log)
-	$(call kd_sim,dv/formal/kex_keys/tb_fv_kex_keys.f,tb_kex_smoke,5,+TEST=exhaust,$(BUILD)/test/formal_kex_keys_exhaust.log)
+	$(call kd_sim,dv/formal/kex_keys/tb_fv_kex_keys.f,tb_fv_kex_keys,1,,$(BUILD)/test/formal_kex_keys.log)
+	$(call kd_sim,dv/formal/kex_keys/tb_fv_kex_keys.f,tb_fv_kex_keys,2,,$(BUILD)/test/formal_kex_keys_seed2.log)
+	$(call kd_sim,dv/formal/kex_keys/smoke_kex_keys.f,tb_kex_smoke,1,+TEST=basic,$(BUILD)/test/formal_kex_keys_basic.log)
+	$(call kd_sim,dv/formal/kex_keys/smoke_kex_keys.f,tb_kex_smoke,2,+TEST=replay,$(BUILD)/test/formal_kex_keys_replay.log)
+	$(call kd_sim,dv/formal/kex_keys/smoke_kex_keys.f,tb_kex_smoke,3,+TEST=rxkey,$(BUILD)/test/formal_kex_keys_rxkey.log)
+	$(call kd_sim,dv/formal/kex_keys/smoke_kex_keys.f,tb_kex_smoke,4,+TEST=zeroize,$(BUILD)/test/formal_kex_keys_zeroize.log)
+	$(call kd_sim,dv/formal/kex_keys/smoke_kex_keys.f,tb_kex_smoke,5,+TEST=exhaust,$(BUILD)/test/formal_kex_keys_exhaust.log)
 
 TESTS += test-formal-kex-queue
 test-formal-kex-queue: model-lib
-	$(call kd_sim,dv/formal/kex_queue/tb_fv_kex_queue.f,tb_kex_smoke,1,+TEST=basic,$(BUILD)/test/formal_kex_queue_basic.log)
-	$(call kd_sim,dv/formal/kex_queue/tb_fv_kex_queue.f,tb_kex_smoke,2,+TEST=replay,$(BUILD)/test/formal_kex_queue_replay.log)
-	$(call kd_sim,dv/formal/kex_queue/tb_fv_kex_queue.f,tb_kex_smoke,3,+TEST=rxkey,$(BUILD)/test/formal_kex_queue_rxkey.log)
-	$(call kd_sim,dv/formal/kex_queue/tb_fv_kex_queue.f,tb_kex_smoke,4,+TEST=zeroize,$(BUILD)/test/formal_kex_queue_zeroize.log)
-	$(call kd_sim,dv/formal/kex_queue/tb_fv_kex_queue.f,tb_kex_smoke,5,+TEST=exhaust,$(BUILD)/test/formal_kex_queue_exhaust.log)
+	$(call kd_sim,dv/formal/kex_queue/tb_fv_kex_queue.f,tb_fv_kex_queue,1,,$(BUILD)/test/formal_kex_queue.log)
+	$(call kd_sim,dv/formal/kex_queue/tb_fv_kex_queue.f,tb_fv_kex_queue,2,,$(BUILD)/test/formal_kex_queue_seed2.log)
+	$(call kd_sim,dv/formal/kex_queue/smoke_kex_queue.f,tb_kex_smoke,1,+TEST=basic,$(BUILD)/test/formal_kex_queue_basic.log)
+	$(call kd_sim,dv/formal/kex_queue/smoke_kex_queue.f,tb_kex_smoke,2,+TEST=replay,$(BUILD)/test/formal_kex_queue_replay.log)
+	$(call kd_sim,dv/formal/kex_queue/smoke_kex_queue.f,tb_kex_smoke,3,+TEST=rxkey,$(BUILD)/test/formal_kex_queue_rxkey.log)
+	$(call kd_sim,dv/formal/kex_queue/smoke_kex_queue.f,tb_kex_smoke,4,+TEST=zeroize,$(BUILD)/test/formal_kex_queue_zeroize.log)
+	$(call kd_sim,dv/formal/kex_queue/smoke_kex_queue.f,tb_kex_smoke,5,+TEST=exhaust,$(BUILD)/test/formal_kex_queue_exhaust.log)

@@ -1,9 +1,6 @@
 +incdir+rtl/include
--F rtl/common/common.f
-rtl/sec/kd_aes_sbox.v
-rtl/sec/kd_aes_round.v
--F rtl/kex/kex.f
--F rtl/common/common_sva.f
--F rtl/kex/kex_sva.f
-dv/kex_smoke/tb_kex_smoke.sv
+rtl/kex/kd_kex_queue.v
+rtl/kex/kd_kex_port.v
+rtl/kex/kd_kex_slots.v
+dv/formal/kex_slots/tb_fv_kex_slots.sv
 dv/formal/kex_slots/kd_fv_kex_slots_sva.sv
