@@ -1445,3 +1445,168 @@ task automatic run_tcm2_test();
   endcase
   tcm_frames(8);
 endtask
+
+// +TCM_TRACE on the clean test: both ends source and sink TCM1 and send SM and TCM1 traces, which
+// the far end compares in both fields with its action on. The gate-level run uses it, so the
+// tables are loaded while the link comes up and the acceptance is checked after the window.
+localparam logic [7:0] TRACE_RUN_LAYERS = 8'h05;
+
+task automatic trace_run_setup();
+  for (int stream = 0; stream < 2; stream++) begin
+    kd_tcm_path path = get_tcm_path(stream);
+    path.source = 6'h01;
+    path.sink = 6'h01;
+    path.sm_trace = 1;
+  end
+  for (int is_a = 0; is_a < 2; is_a++) begin
+    make_trace(tx_trace[is_a][LAYER_SM], LAYER_SM, is_a);
+    make_trace(tx_trace[is_a][2], 2, is_a);
+  end
+  start_trace_tasks();
+  fork
+    trace_run_preload();
+  join_none
+endtask
+
+// The model of end e's receive side runs on the far end's line, with the same levels and tables.
+task automatic trace_run_models();
+  wait (tb_otne.u_mon_a.rx_model >= 0 && tb_otne.u_mon_b.rx_model >= 0);
+  for (int e = 0; e < 2; e++) begin
+    bit is_a = e == 0;
+    tcm_model[e] = kd_m_tcm_new();
+    kd_m_tcm_config(tcm_model[e], 1, KD_TCM_SOURCE, KD_TCM_SINK, KD_DM_PASS, 1, 1, 1, TIM_BOTH);
+    kd_m_tcm_layer_config(tcm_model[e], LAYER_SM, 1, TIM_BOTH);
+    for (int layer = 0; layer < 8; layer++) begin
+      if (!TRACE_RUN_LAYERS[layer]) continue;
+      for (int i = 0; i < 32; i++)
+        kd_m_tcm_tti_write(tcm_model[e], KD_TTI_EXPECTED, layer, i, tx_trace[!is_a][layer][i]);
+      kd_m_tcm_tti_validate(tcm_model[e], KD_TTI_EXPECTED, layer, 1);
+    end
+  end
+  kd_m_rx_attach_tcm(tb_otne.u_mon_b.rx_model, tcm_model[0]);
+  kd_m_rx_attach_tcm(tb_otne.u_mon_a.rx_model, tcm_model[1]);
+endtask
+
+task automatic trace_run_load_end(input bit is_a);
+  tcm_status_wait(is_a, 32'h1 << tb_otne.u_apb_a.ST_DP_READY, 32'h1 << tb_otne.u_apb_a.ST_DP_READY,
+                  1000, "DP_READY");
+  for (int layer = 0; layer < 8; layer++) begin
+    if (!TRACE_RUN_LAYERS[layer]) continue;
+    tti_write_layer(is_a, TABLE_TX, layer, tx_trace[is_a][layer]);
+    tti_validate(is_a, TABLE_TX, layer, 1);
+    tx_trace_valid[is_a][layer] = 1;
+    traces_change(is_a);
+  end
+  level_config(is_a, 1, level_ctrl(1, RX_SINK, DM_PASS, 1, 1, 1, TIM_BOTH));
+  tx_level_sourced[is_a][2] = 1;
+  traces_change(is_a);
+  traces_started_at[is_a] = tb_otne.cycle;
+  layer_tim_config(is_a, LAYER_SM, 1, TIM_BOTH);
+  expect_trace(is_a, LAYER_SM, 1, 1);
+  expect_trace(is_a, 2, 1, 1);
+endtask
+
+task automatic trace_run_preload();
+  trace_run_models();
+  wait_resets_released();
+  fork
+    trace_run_load_end(1);
+    trace_run_load_end(0);
+  join
+  trace_check_on = '{1, 1};
+  tables_loaded = 1;
+  $display("TCM1 and trail trace tables of both ends loaded at cycle %0d", tb_otne.cycle);
+endtask
+
+task automatic trace_run_wait_loaded();
+  wait (tables_loaded);
+endtask
+
+// The design counters restart with the window's snapshot, and the model's counts from here.
+function automatic void trace_run_count_base();
+  for (int e = 0; e < 2; e++)
+  for (int which = 0; which < 2; which++)
+  for (int k = 0; k < 6; k++) tcm_model_base[e][which][k] = kd_m_tcm_count(tcm_model[e], k + 1, which);
+endfunction
+
+// After the window: acceptance, the accepted bytes, no TIM, and the counts of every level since
+// the window opened, each against the model of the receiving end
+task automatic trace_run_check();
+  logic [31:0] no_alarm[2][6];
+  foreach (no_alarm[e, k]) no_alarm[e][k] = 0;
+  fork
+    begin
+      int taken;
+      wait_accepted(1, TRACE_RUN_LAYERS, 5 * 64, traces_started_at[0], taken);
+      $display("A accepted B's traces %0d frames after B's tables were complete", taken);
+      if (taken >= 0 && taken < 3 * 64 - 4) fail($sformatf("A accepted after %0d frames", taken));
+    end
+    begin
+      int taken;
+      wait_accepted(0, TRACE_RUN_LAYERS, 5 * 64, traces_started_at[1], taken);
+      $display("B accepted A's traces %0d frames after A's tables were complete", taken);
+      if (taken >= 0 && taken < 3 * 64 - 4) fail($sformatf("B accepted after %0d frames", taken));
+    end
+  join
+  tcm_frames(2);
+
+  fork
+    trace_run_check_end(1);
+    trace_run_check_end(0);
+  join
+  tcm_counts(0);
+  for (int e = 0; e < 2; e++)
+  for (int k = 1; k <= 6; k++) begin
+    $display("TCM: %s TCM%0d since the window: BIP %0d (model %0d), BEI %0d (model %0d)",
+             TCM_END[e], k, tcm_bip[e][k-1], tcm_model_delta[e][0][k-1], tcm_bei[e][k-1],
+             tcm_model_delta[e][1][k-1]);
+    if (tcm_model_delta[e][0][k-1] != 0 || tcm_model_delta[e][1][k-1] != 0)
+      fail($sformatf("the model counts %0d and %0d at %s TCM%0d on a clean line",
+                     tcm_model_delta[e][0][k-1], tcm_model_delta[e][1][k-1], TCM_END[e], k));
+    if (tcm_bip[e][k-1] != tcm_model_delta[e][0][k-1] || tcm_bei[e][k-1] != tcm_model_delta[e][1][k-1])
+      fail($sformatf("%s CNT_TCM%0d_BIP %0d and CNT_TCM%0d_BEI %0d, the model %0d and %0d",
+                     TCM_END[e], k, tcm_bip[e][k-1], k, tcm_bei[e][k-1], tcm_model_delta[e][0][k-1],
+                     tcm_model_delta[e][1][k-1]));
+    tcm_expect_status(e, k, 0, "after the acceptance");
+  end
+  tcm_expect_alarms(no_alarm, "after the acceptance");
+  if (trace_bytes_checked[1] == 0 || trace_bytes_checked[0] == 0)
+    fail("no transmitted trace byte was checked");
+  $display("KD-TCM-TRACE %0d and %0d trace bytes checked on the lines of A and B, %0d and %0d wrong",
+           trace_bytes_checked[1], trace_bytes_checked[0], trace_bytes_wrong[1],
+           trace_bytes_wrong[0]);
+endtask
+
+// one receiving end: status of its tables, and the accepted bytes read through the window
+task automatic trace_run_check_end(input bit is_a);
+  int e = is_a ? 0 : 1;
+  logic [31:0] status;
+  logic [7:0] model_valid = 0;
+  logic [7:0] model_tim = 0;
+  tcm_read(is_a, TTI_STATUS, status);
+  for (int layer = 0; layer < 8; layer++) begin
+    int flags = kd_m_tcm_tti_status(tcm_model[e], layer);
+    model_valid[layer] = flags[0];
+    model_tim[layer] = flags[1];
+  end
+  if (model_valid != TRACE_RUN_LAYERS || model_tim != 0)
+    fail($sformatf("the model of %s has accepted traces %02x and TIM %02x, %02x and none expected",
+                   TCM_END[e], model_valid, model_tim, TRACE_RUN_LAYERS));
+  if (status[TS_TX_VALID+:8] != TRACE_RUN_LAYERS || status[TS_EXP_VALID+:8] != TRACE_RUN_LAYERS ||
+      status[TS_RX_VALID+:8] != model_valid || status[TS_TIM+:8] != model_tim)
+    fail($sformatf("%s TTI_STATUS %08h, the tables give transmit and expected %02x, the model accepted %02x and TIM %02x",
+                   TCM_END[e], status, TRACE_RUN_LAYERS, model_valid, model_tim));
+  for (int layer = 0; layer < 8; layer++) begin
+    byte unsigned accepted[64];
+    int differ = 0;
+    if (!TRACE_RUN_LAYERS[layer] || !model_valid[layer]) continue;
+    foreach (accepted[i]) begin
+      accepted[i] = kd_m_tcm_tti_read(tcm_model[e], KD_TTI_ACCEPTED, layer, i);
+      differ += accepted[i] != tx_trace[!is_a][layer][i];
+    end
+    if (differ != 0)
+      fail($sformatf("the model of %s accepted a layer %0d trace that differs from the one sent in %0d bytes",
+                     TCM_END[e], layer, differ));
+    tti_check_layer(is_a, TABLE_ACCEPTED, layer, accepted, "accepted, against the model");
+  end
+endtask

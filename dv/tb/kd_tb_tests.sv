@@ -317,12 +317,16 @@ module kd_tb_tests;
   endtask
 
   task automatic open_window();
+    // the snapshot's clear must come after the table loads, which can count SECDED errors
+    if ($test$plusargs("TCM_TRACE")) trace_run_wait_loaded();
     fork
       tb_otne.u_apb_a.snapshot(1);
       tb_otne.u_apb_b.snapshot(1);
     join
+    if ($test$plusargs("TCM_TRACE")) trace_run_count_base();
     // ALARM bit 28 clears only with the TCM and trail trace alarms under it
-    if (tcm2_owns(test) || $test$plusargs("TCM_LEVELS")) tcm2_alarms_clear();
+    if (tcm2_owns(test) || $test$plusargs("TCM_LEVELS") || $test$plusargs("TCM_TRACE"))
+      tcm2_alarms_clear();
     tb_otne.u_apb_a.write(tb_otne.u_apb_a.ALARM, 32'hFFFFFFFF);
     tb_otne.u_apb_b.write(tb_otne.u_apb_b.ALARM, 32'hFFFFFFFF);
     tb_otne.u_sb_ab.arm_strict();
@@ -1197,6 +1201,7 @@ module kd_tb_tests;
     // a shorter checked window, for the gate-level and coverage runs
     if ($value$plusargs("SMFS=%d", smf_wanted)) frames_wanted = 16 * smf_wanted;
     void'($value$plusargs("FRAMES=%d", frames_wanted));
+    if ($test$plusargs("TCM_TRACE")) trace_run_setup();
     $display("test %s: %0d frames and %0d SMFs each way after link-up", test, frames_wanted,
              smf_wanted);
     $display("%s", tb_otne.u_ch_ab.describe());
@@ -1358,6 +1363,7 @@ module kd_tb_tests;
         check_end(1);
         check_end(0);
       join
+      if ($test$plusargs("TCM_TRACE")) trace_run_check();
       if (test == "latency") report_latency();
     end
 
