@@ -10,3 +10,4 @@ dv/tb/kd_tb_apb.sv
 dv/tb/kd_tb_tests.sv
 dv/tb/tb_otne.sv
 dv/gl/kd_tb_known.sv
+dv/gl/kd_tb_gl_ram_preload.sv

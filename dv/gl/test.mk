@@ -6,10 +6,10 @@ GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS := $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v))
 GL_THREADS ?= 2
 GL_SEED := 2
-GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2 +PROGRESS=2000
+GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2 +TCM_TRACE +PROGRESS=2000
 GL_MACRO_MODELS := $(shell grep '^dv/ram/' dv/gl/tb_gl.f)
 
-.PHONY: gl gl-loops
+.PHONY: gl gl-loops gl-rtl
 
 # The netlist is rebuilt whenever the RTL, the constraints or the script change.
 $(GL_NETLIST): $(RTL_SOURCES) $(shell find rtl -name '*.f') syn/kd_otne.sdc tools/syn.tcl tools/syn_read.tcl
@@ -31,3 +31,8 @@ gl: model-lib gl-loops
 	  { echo "FAIL gl: control outputs not shown known after reset"; exit 1; }
 	@grep '^KD-KNOWN' $(GL_OUT)/clean.log
 	@echo "gate-level run passed: $(GL_OUT)/clean.log"
+
+# The same test on the RTL, outside make test. Its trail trace tables start from the seed as in the
+# other RTL runs that load them.
+gl-rtl: model-lib
+	$(call kd_sim,dv/tb/tb.f,tb_otne,$(GL_SEED),$(GL_ARGS) dv/tb/kd_tb_ram_preload.sv,$(GL_OUT)/rtl.log)
