@@ -29,7 +29,9 @@ gl: model-lib gl-loops
 	$(call kd_sim,dv/gl/tb_gl.f,tb_otne,$(GL_SEED),$(GL_ARGS) $(SIM_GL_FLAGS) $(call kd_sim_threads,$(GL_THREADS)) $(GL_NETLIST) $(GL_CELLS),$(GL_OUT)/clean.log)
 	@grep -Eq '^KD-KNOWN control outputs checked on [1-9][0-9]* clk and [1-9][0-9]* pclk cycles, 0 unknown$$' $(GL_OUT)/clean.log || \
 	  { echo "FAIL gl: control outputs not shown known after reset"; exit 1; }
-	@grep '^KD-KNOWN' $(GL_OUT)/clean.log
+	@grep -Eq '^KD-TCM-TRACE [1-9][0-9]* and [1-9][0-9]* trace bytes checked' $(GL_OUT)/clean.log || \
+	  { echo "FAIL gl: the TCM and trail trace checks did not run"; exit 1; }
+	@grep -E '^KD-(KNOWN|TCM-TRACE)' $(GL_OUT)/clean.log
 	@echo "gate-level run passed: $(GL_OUT)/clean.log"
 
 # The same test on the RTL, outside make test. Its trail trace tables start from the seed as in the
