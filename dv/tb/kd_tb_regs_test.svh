@@ -1047,7 +1047,7 @@
     expect_read(is_a, REG_KEX_CNT_REFUSED, want, what);
   endtask
 
-  function automatic logic [31:0] kex_send(input int length, input int message_type);
+  function automatic logic [31:0] kex_send_value(input int length, input int message_type);
     return (32'(message_type) << 16) | 32'(length);
   endfunction
 
@@ -1208,22 +1208,22 @@
     expect_read(is_a, REG_KEX_ALARM, KEX_ALARM_REFUSED, "after counted refusals");
 
     // sends refused by their length, by the words written and for want of a key
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(0, 8'h21), 4'hF, "(LEN 0)", refused);
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(1, 8'h21), 4'hF, "(no word written)", refused);
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(257, 8'h21), 4'hF, "(LEN 257)", refused);
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(511, 8'h21), 4'hF, "(LEN 511)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(0, 8'h21), 4'hF, "(LEN 0)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(1, 8'h21), 4'hF, "(no word written)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(257, 8'h21), 4'hF, "(LEN 257)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(511, 8'h21), 4'hF, "(LEN 511)", refused);
     kex_refuse(is_a, REG_KEX_SEND, 32'hFF00_0200, 4'hF, "(LEN 0, reserved bits set)", refused);
     reg_write(is_a, REG_KEX_TX_DATA, $urandom());
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(5, 8'h21), 4'hF, "(LEN 5 after one word)", refused);
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(4, 8'h21), 4'hF, "(no transmit key)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(5, 8'h21), 4'hF, "(LEN 5 after one word)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(4, 8'h21), 4'hF, "(no transmit key)", refused);
     expect_kex_count(is_a, refused, "after refused sends");
 
     // the fill slot holds 64 words
     for (int w = 1; w < 64; w++) reg_write(is_a, REG_KEX_TX_DATA, $urandom());
     kex_refuse(is_a, REG_KEX_TX_DATA, $urandom(), 4'hF, "(65th word)", refused);
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(256, 8'hFF), 4'hF, "(no transmit key, full slot)",
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(256, 8'hFF), 4'hF, "(no transmit key, full slot)",
                refused);
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(257, 8'hFF), 4'hF, "(LEN 257, full slot)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(257, 8'hFF), 4'hF, "(LEN 257, full slot)", refused);
     expect_read(is_a, REG_KEX_STATUS, KEX_STATUS_IDLE, "with a full fill slot");
     expect_read(is_a, REG_KEX_SLOTS, KEX_SLOTS_IDLE, "with a full fill slot");
     expect_kex_count(is_a, refused, "after the full fill slot");
@@ -1243,7 +1243,7 @@
             err);
     apb_raw(is_a, 0, REG_STATUS, 32'h0, 4'h0, 3'b000, status, err);
     apb_raw(is_a, 1, REG_CMD, COMMAND_CHAN_TX_LOAD, 4'hF, 3'b000, unused, load_err);
-    apb_raw(is_a, 1, REG_KEX_SEND, kex_send(4, 8'h21), 4'hF, 3'b000, unused, send_err);
+    apb_raw(is_a, 1, REG_KEX_SEND, kex_send_value(4, 8'h21), 4'hF, 3'b000, unused, send_err);
     apb_raw(is_a, 0, REG_KEX_STATUS, 32'h0, 4'h0, 3'b000, kex_status, err);
     refused++;
     regs_check((status & (STAT_CMD_BUSY | STAT_KEY_STAGED)) == 0, $sformatf(
@@ -1288,9 +1288,9 @@
               "the transmit key loaded again", kex_status);
     expect_read(is_a, REG_KEX_TX_SEQ_LO, 32'hFFFF_FFFF, "after a load of all ones");
     expect_read(is_a, REG_KEX_TX_SEQ_HI, 32'hFFFF_FFFF, "after a load of all ones");
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(4, 8'h21), 4'hF, "(KEX_TX_SEQ all ones)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(4, 8'h21), 4'hF, "(KEX_TX_SEQ all ones)", refused);
     for (int strb = 0; strb < 15; strb++)
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(4, 8'h21), strb, "(partial strobe)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(4, 8'h21), strb, "(partial strobe)", refused);
 
     // A receive load with a snapshot held in flight. The channel bank already holds the count,
     // and the load neither waits for CMD_BUSY nor is refused by it.
@@ -1336,7 +1336,7 @@
                "%s: KEX_STATUS %08h and KEX_SLOTS %08h right after a zeroize, expected ZEROIZE_BUSY alone and every slot free",
                side(is_a), kex_status, value));
     kex_refuse(is_a, REG_KEX_TX_DATA, $urandom(), 4'hF, "(no fill slot)", refused);
-    kex_refuse(is_a, REG_KEX_SEND, kex_send(4, 8'h21), 4'hF, "(ZEROIZE_BUSY)", refused);
+    kex_refuse(is_a, REG_KEX_SEND, kex_send_value(4, 8'h21), 4'hF, "(ZEROIZE_BUSY)", refused);
     for (logic [11:0] a = REG_KEX_TX_SEQ_LO; a <= REG_KEX_RX_FLOOR_HI; a += 4)
     expect_read(is_a, a, 32'h0, "during a zeroize");
     stage_key(is_a, rx_later);
@@ -1410,7 +1410,7 @@
               kex_status);
     reg_write(is_a, REG_KEX_TX_DATA, $urandom());
     command(is_a, COMMAND_SNAPSHOT_CLEAR, "a clearing snapshot before the channel resets");
-    expect_write_refused(is_a, REG_KEX_SEND, kex_send(0, 8'h21), 4'hF, "(LEN 0)");
+    expect_write_refused(is_a, REG_KEX_SEND, kex_send_value(0, 8'h21), 4'hF, "(LEN 0)");
     command(is_a, COMMAND_SNAPSHOT, "a snapshot before the channel resets");
     expect_channel_state(is_a, regs, tx_seq, rx_floor, "before a reset");
   endtask
