@@ -1103,6 +1103,7 @@ module kd_tb_tests;
   `include "kd_tb_tcm_tests.svh"
   `include "kd_tb_tcm2_tests.svh"
   `include "kd_tb_kex_tests.svh"
+  `include "kd_tb_kex_msg.svh"
 
   function automatic int total_errors();
     return errors + tb_otne.u_sb_ab.errors + tb_otne.u_sb_ba.errors + tb_otne.u_sb_ab.model_errors +
@@ -1209,7 +1210,7 @@ module kd_tb_tests;
     endcase
 
     // the campaign carries channel traffic, which takes the GCC bytes
-    if (test == "campaign") serial_in_aps = 1;
+    if (test == "campaign" || $test$plusargs("KEX_MSG")) serial_in_aps = 1;
 
     // a shorter checked window, for the gate-level and coverage runs
     if ($value$plusargs("SMFS=%d", smf_wanted)) frames_wanted = 16 * smf_wanted;
@@ -1380,7 +1381,10 @@ module kd_tb_tests;
         check_end(1);
         check_end(0);
       join
-      if ($test$plusargs("TCM_TRACE")) trace_run_check();
+      fork
+        if ($test$plusargs("TCM_TRACE")) trace_run_check();
+        if ($test$plusargs("KEX_MSG")) kex_msg_run();
+      join
       if (test == "latency") report_latency();
     end
 
