@@ -6,7 +6,7 @@ GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS := $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v))
 GL_THREADS ?= 2
 GL_SEED := 2
-GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2 +TCM_TRACE +PROGRESS=2000
+GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2 +TCM_TRACE +KEX_MSG +PROGRESS=2000
 GL_MACRO_MODELS := $(shell grep '^dv/ram/' dv/gl/tb_gl.f)
 
 .PHONY: gl gl-loops gl-rtl
@@ -31,7 +31,10 @@ gl: model-lib gl-loops
 	  { echo "FAIL gl: control outputs not shown known after reset"; exit 1; }
 	@grep -Eq '^KD-TCM-TRACE [1-9][0-9]* and [1-9][0-9]* trace bytes checked' $(GL_OUT)/clean.log || \
 	  { echo "FAIL gl: the TCM and trail trace checks did not run"; exit 1; }
-	@grep -E '^KD-(KNOWN|TCM-TRACE)' $(GL_OUT)/clean.log
+	@for way in 'A to B' 'B to A'; do \
+	  grep -Eq "^KD-KEX $$way: [1-9][0-9]* messages sent, [1-9][0-9]* delivered" $(GL_OUT)/clean.log || \
+	  { echo "FAIL gl: no channel message delivered $$way"; exit 1; }; done
+	@grep -E '^KD-(KNOWN|TCM-TRACE|KEX)' $(GL_OUT)/clean.log
 	@echo "gate-level run passed: $(GL_OUT)/clean.log"
 
 # The same test on the RTL, outside make test. Its trail trace tables start from the seed as in the
