@@ -6,10 +6,10 @@ GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS := $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v))
 GL_THREADS ?= 2
 GL_SEED := 2
-GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2 +PROGRESS=2000
+GL_ARGS := +TEST=clean +FRAMES=32 +SMFS=2 +TCM_TRACE +KEX_MSG +PROGRESS=2000
 GL_MACRO_MODELS := $(shell grep '^dv/ram/' dv/gl/tb_gl.f)
 
-.PHONY: gl gl-loops
+.PHONY: gl gl-loops gl-rtl
 
 # The netlist is rebuilt whenever the RTL, the constraints or the script change.
 $(GL_NETLIST): $(RTL_SOURCES) $(shell find rtl -name '*.f') syn/kd_otne.sdc tools/syn.tcl tools/syn_read.tcl
@@ -29,5 +29,15 @@ gl: model-lib gl-loops
 	$(call kd_sim,dv/gl/tb_gl.f,tb_otne,$(GL_SEED),$(GL_ARGS) $(SIM_GL_FLAGS) $(call kd_sim_threads,$(GL_THREADS)) $(GL_NETLIST) $(GL_CELLS),$(GL_OUT)/clean.log)
 	@grep -Eq '^KD-KNOWN control outputs checked on [1-9][0-9]* clk and [1-9][0-9]* pclk cycles, 0 unknown$$' $(GL_OUT)/clean.log || \
 	  { echo "FAIL gl: control outputs not shown known after reset"; exit 1; }
-	@grep '^KD-KNOWN' $(GL_OUT)/clean.log
+	@grep -Eq '^KD-TCM-TRACE [1-9][0-9]* and [1-9][0-9]* trace bytes checked' $(GL_OUT)/clean.log || \
+	  { echo "FAIL gl: the TCM and trail trace checks did not run"; exit 1; }
+	@for way in 'A to B' 'B to A'; do \
+	  grep -Eq "^KD-KEX $$way: [1-9][0-9]* messages sent, [1-9][0-9]* delivered" $(GL_OUT)/clean.log || \
+	  { echo "FAIL gl: no channel message delivered $$way"; exit 1; }; done
+	@grep -E '^KD-(KNOWN|TCM-TRACE|KEX)' $(GL_OUT)/clean.log
 	@echo "gate-level run passed: $(GL_OUT)/clean.log"
+
+# The same test on the RTL, outside make test. Its trail trace tables start from the seed as in the
+# other RTL runs that load them.
+gl-rtl: model-lib
+	$(call kd_sim,dv/tb/tb.f,tb_otne,$(GL_SEED),$(GL_ARGS) dv/tb/kd_tb_ram_preload.sv,$(GL_OUT)/rtl.log)
