@@ -319,12 +319,16 @@ module kd_tb_tests;
   endtask
 
   task automatic open_window();
+    // the snapshot's clear must come after the table loads, which can count SECDED errors
+    if ($test$plusargs("TCM_TRACE")) trace_run_wait_loaded();
     fork
       tb_otne.u_apb_a.snapshot(1);
       tb_otne.u_apb_b.snapshot(1);
     join
+    if ($test$plusargs("TCM_TRACE")) trace_run_count_base();
     // ALARM bit 28 clears only with the TCM and trail trace alarms under it
-    if (tcm2_owns(test) || $test$plusargs("TCM_LEVELS")) tcm2_alarms_clear();
+    if (tcm2_owns(test) || $test$plusargs("TCM_LEVELS") || $test$plusargs("TCM_TRACE"))
+      tcm2_alarms_clear();
     tb_otne.u_apb_a.write(tb_otne.u_apb_a.ALARM, 32'hFFFFFFFF);
     tb_otne.u_apb_b.write(tb_otne.u_apb_b.ALARM, 32'hFFFFFFFF);
     tb_otne.u_sb_ab.arm_strict();
@@ -1099,6 +1103,7 @@ module kd_tb_tests;
   `include "kd_tb_tcm_tests.svh"
   `include "kd_tb_tcm2_tests.svh"
   `include "kd_tb_kex_tests.svh"
+  `include "kd_tb_kex_msg.svh"
 
   function automatic int total_errors();
     return errors + tb_otne.u_sb_ab.errors + tb_otne.u_sb_ba.errors + tb_otne.u_sb_ab.model_errors +
@@ -1205,11 +1210,12 @@ module kd_tb_tests;
     endcase
 
     // the campaign carries channel traffic, which takes the GCC bytes
-    if (test == "campaign") serial_in_aps = 1;
+    if (test == "campaign" || $test$plusargs("KEX_MSG")) serial_in_aps = 1;
 
     // a shorter checked window, for the gate-level and coverage runs
     if ($value$plusargs("SMFS=%d", smf_wanted)) frames_wanted = 16 * smf_wanted;
     void'($value$plusargs("FRAMES=%d", frames_wanted));
+    if ($test$plusargs("TCM_TRACE")) trace_run_setup();
     $display("test %s: %0d frames and %0d SMFs each way after link-up", test, frames_wanted,
              smf_wanted);
     $display("%s", tb_otne.u_ch_ab.describe());
@@ -1374,6 +1380,10 @@ module kd_tb_tests;
       fork
         check_end(1);
         check_end(0);
+      join
+      fork
+        if ($test$plusargs("TCM_TRACE")) trace_run_check();
+        if ($test$plusargs("KEX_MSG")) kex_msg_run();
       join
       if (test == "latency") report_latency();
     end
