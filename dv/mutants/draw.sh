@@ -5,10 +5,15 @@ set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
+since=
+if [[ ${1:-} == --since ]]; then
+  since=$2
+  shift 2
+fi
 count=${1:-30}
 shift || true
 only=("$@")
-units=(lrx ltx frm fec sec ohp mgt tcm tti)
+units=(lrx ltx frm fec sec ohp mgt tcm tti kex)
 # a shared file drawn as a unit of its own
 single=(rtl/common/kd_ram_1p.v)
 min_rows=4
@@ -34,6 +39,12 @@ test_for() {
     rtl/mgt/*) echo test-mgt ;;
     rtl/tcm/*) echo test-tcm ;;
     rtl/tti/* | rtl/common/kd_ram_1p.v) echo test-tti ;;
+    rtl/kex/kd_kex_eng.v | rtl/kex/kd_kex_aes.v | rtl/kex/kd_kex_ghash.v) echo test-kex-eng ;;
+    rtl/kex/kd_kex_mem.v) echo test-kex-unit-ecc ;;
+    rtl/kex/kd_kex_keys.v) echo test-kex-unit-rxkey ;;
+    rtl/kex/kd_kex_cnt.v) echo test-kex-unit-drops ;;
+    rtl/kex/kd_kex_regs.v) echo test-kex-unit-refusals ;;
+    rtl/kex/*) echo test-kex-unit-chaos ;;
   esac
 }
 
@@ -47,6 +58,17 @@ perl "$here/operators.pl" list "${files[@]}" | sort -t$'\t' -k1,1 -k2,2n |
   awk -F'\t' -v OFS='\t' '{ n = split($1, path, "/"); unit = path[2]
     if (unit == "common") { unit = path[n]; sub(/\.v$/, "", unit) }
     print unit, $0 }' >"$work/candidates"
+
+# With --since, only lines added or edited after that commit stay candidates
+if [[ -n $since ]]; then
+  for file in "${files[@]}"; do
+    git diff -U0 "$since" -- "$file" | awk -v file="$file" -v OFS='\t' '
+      /^@@/ { split($3, span, ","); first = substr(span[1], 2); size = (2 in span) ? span[2] : 1
+        for (n = first; n < first + size; n++) print file, n }'
+  done >"$work/changed"
+  awk -F'\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } ($2 "\t" $3) in keep' "$work/changed" "$work/candidates" >"$work/kept"
+  mv "$work/kept" "$work/candidates"
+fi
 
 # Quota per unit and kind over every candidate, drawn or not: half control, half datapath, each by
 # largest remainder. With units named, only their quotas are kept, and each gets at least

@@ -70,14 +70,15 @@ sub splice_text {
 sub plus_one {
   my ($literal) = @_;
   if ($literal =~ /^(\d+)'([sS]?)([bBdDhHoO])([0-9a-fA-F_]+)$/) {
-    my ($width, $signed, $base, $digits) = ($1, $2, lc $3, $4);
+    my ($width, $signed, $letter, $digits) = ($1, $2, $3, $4);
+    my $base = lc $letter;
     (my $clean = $digits) =~ s/_//g;
     my $value = $base eq 'd' ? $clean : oct(($base eq 'h' ? '0x' : $base eq 'b' ? '0b' : '0') . $clean);
     $value = ($value + 1) % (2**$width) if $width < 48;
     $value = $value + 1 if $width >= 48;
     my $format = $base eq 'h' ? '%0*x' : $base eq 'b' ? '%0*b' : $base eq 'o' ? '%0*o' : '%0*d';
     my $size = $base eq 'd' ? 1 : length($clean);
-    return sprintf("%d'%s%s$format", $width, $signed, $3, $size, $value);
+    return sprintf("%d'%s%s$format", $width, $signed, $letter, $size, $value);
   }
   return $literal + 1 if $literal =~ /^\d+$/;
   return undef;
