@@ -950,6 +950,32 @@
     endtask
 
     // -------------------------------------------------------------------------------------------
+    // The first message read after a zeroize: the prefetch reads its word 0 once
+
+    task test_zeroecc();
+      kex_msg m;
+      start(1168);
+      zeroize_end(1);
+      check_zeroized(1, "zeroecc");
+      sw.load_keys(0, m_tx_seq[0], 0);
+      check_both("zeroecc after the zeroize");
+
+      // a double error in word 0 of the plaintext is counted once, when the read slot is armed
+      reader_on[1] = 0;
+      sw.send_new(0, 64, 0, m);
+      wait_rx_pos(1, 12 + 64 + 8);
+      sw.pulse(1, "inj_rx_double");
+      damaged_ok[1] = 1;
+      reader_on[1] = 1;
+      drain("zeroecc");
+      damaged_ok[1] = 0;
+      check(damaged_seen[1] == 1, $sformatf("zeroecc: RX_DAMAGED seen %0d times, expected once",
+                                            damaged_seen[1]));
+      count(1, KD_KEX_CNT_ECC_UNCORR);
+      check_both("zeroecc");
+    endtask
+
+    // -------------------------------------------------------------------------------------------
     // Frames whose length disagrees with the header, and a long run without a flag
 
     function void stuff(ref byte unsigned raw[$], ref byte unsigned out[$]);
@@ -1528,6 +1554,7 @@
       "zeroize": tests.test_zeroize();
       "seqtop": tests.test_seqtop();
       "ecc": tests.test_ecc();
+      "zeroecc": tests.test_zeroecc();
       "lenmis": tests.test_lenmis();
       "drops": tests.test_drops();
       "overrun": tests.test_overrun();

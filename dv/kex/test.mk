@@ -1,7 +1,7 @@
 # key-exchange channel unit runs: two channels back to back over a line the bench controls
 
 KEX_UNIT_TESTS := lengths stream budget replay nofill rxkey zeroize seqtop ecc lenmis drops overrun \
-                  refusals enables reset fillmeet prefetch chaos
+                  refusals enables reset fillmeet prefetch chaos zeroecc
 
 # the runs with random lengths and timing again on other seeds
 KEX_UNIT_SEEDED := lengths.2 lengths.3 stream.2 stream.3 replay.2 rxkey.2 zeroize.2 lenmis.3 prefetch.2 \
