@@ -41,7 +41,7 @@ test_for() {
     rtl/tti/* | rtl/common/kd_ram_1p.v) echo test-tti ;;
     rtl/kex/kd_kex_eng.v | rtl/kex/kd_kex_aes.v | rtl/kex/kd_kex_ghash.v) echo test-kex-eng ;;
     rtl/kex/kd_kex_mem.v) echo test-kex-unit-ecc ;;
-    rtl/kex/kd_kex_keys.v) echo test-kex-unit-rxkey ;;
+    rtl/kex/kd_kex_keys.v) echo test-kex-unit-zeroize ;;
     rtl/kex/kd_kex_cnt.v) echo test-kex-unit-drops ;;
     rtl/kex/kd_kex_regs.v) echo test-kex-unit-refusals ;;
     rtl/kex/*) echo test-kex-unit-chaos ;;
