@@ -1,4 +1,4 @@
-  // Key-exchange channel runs: messages, full queues, replays, faults, resets and a key rotation
+  // Key-exchange channel runs: messages and a key rotation, replays, faults, resets
 
   // the last message each direction delivered, as the far end's software read it
   byte unsigned kex_last_read[2][$];
@@ -7,7 +7,7 @@
   `include "kd_tb_kex_apb.svh"
 
   function automatic bit kex_owns(input string name);
-    return name inside {"kex-messages", "kex-replay", "kex-faults", "kex-resets", "kex-rotation"};
+    return name inside {"kex-messages", "kex-replay", "kex-faults", "kex-resets"};
   endfunction
 
   function automatic int kex_errors();
@@ -149,7 +149,8 @@
   endtask
 
   // ------------------------------------------------------------------------------------------
-  // messages both ways, visibility, full queues, tag insertion, refusals, sequence exhaustion
+  // messages both ways, visibility, full queues, tag insertion, refusals, sequence exhaustion, and
+  // traffic keys agreed over the channel
 
   task automatic kex_messages_test();
     int lengths_a[$] = '{17, 15, 16, 1, 255, 256};
@@ -237,6 +238,9 @@
     // sequence number and floor as software reads them after traffic
     kex_check_seq_floor(1, kex_last_delivered_seq(1), "after traffic");
     kex_check_seq_floor(0, kex_last_delivered_seq(0), "after traffic");
+
+    // traffic keys agreed over the channel and switched, inside the same checked window
+    kex_rotation_rounds();
 
     // sequence exhaustion: two sends from 2^64 - 3, then refusal at all ones
     kex_wait_tx_idle(1);
@@ -887,7 +891,7 @@
   // ------------------------------------------------------------------------------------------
   // traffic keys agreed over the channel, loaded at both ends and switched with no failed SMF
 
-  task automatic kex_rotation_test();
+  task automatic kex_rotation_rounds();
     kd_kex_msg share_a;
     kd_kex_msg share_b;
     logic [255:0] agreed;
@@ -895,12 +899,6 @@
     logic [255:0] heard_at_b;
     longint unsigned start;
 
-    kex_start();
-    kex_auto_read = '{1, 1};
-    kex_reader(1);
-    kex_reader(0);
-    kex_frames(4);
-    open_window();
     for (int round = 0; round < 2; round++) begin
       share_a = kex_message(1, 32, PAY_RANDOM, 8'h10);
       share_b = kex_message(0, 32, PAY_RANDOM, 8'h11);
@@ -925,8 +923,6 @@
       kex_traffic_switch(0, ~agreed, start + 7);
       kex_frames(40);
     end
-    kex_final_checks();
-    kex_traffic_clean();
   endtask
 
   // load the agreed key into the standby slots of one direction and switch to it
@@ -968,7 +964,6 @@
       "kex-replay": kex_replay_test();
       "kex-faults": kex_faults_test();
       "kex-resets": kex_resets_test();
-      "kex-rotation": kex_rotation_test();
       default: fail($sformatf("no channel test %s", test));
     endcase
   endtask

@@ -1192,7 +1192,7 @@ module kd_tb_tests;
         tb_otne.u_ch_ab.identity();
         tb_otne.u_ch_ba.identity();
       end
-      "kex-messages", "kex-replay", "kex-faults", "kex-resets", "kex-rotation": begin
+      "kex-messages", "kex-replay", "kex-faults", "kex-resets": begin
         frames_wanted = 32;
         smf_wanted = 2;
         serial_in_aps = 1;

@@ -116,14 +116,13 @@ $(eval $(call kd_tb_test,tti-mfas-jump,76,+TEST=tti-mfas-jump,))
 $(eval $(call kd_tb_test,recovery-tcm,77,+TEST=recovery +TCM_LEVELS +PHASE_FIRST=12 +PHASE_COUNT=4,+PHASE_COUNT=1))
 
 # Key-exchange channel: messages of every length both ways with the queue full, tag insertion,
-# refusals and sequence exhaustion; replays from the far client at pclk 25 MHz; line faults, a
-# receiver that does not release and slot RAM errors; resets, zeroize, key loads and enables in
-# mid-message; traffic keys agreed over the channel and switched.
+# refusals, sequence exhaustion and traffic keys agreed over the channel; replays and bad lengths
+# from the far client at pclk 25 MHz; line faults, a receiver that does not release and slot RAM
+# errors; resets, zeroize, key loads and enables in mid-message.
 $(eval $(call kd_tb_test,kex-messages,81,+TEST=kex-messages,))
 $(eval $(call kd_tb_test,kex-replay,82,+TEST=kex-replay +PCLK_25MHZ,))
 $(eval $(call kd_tb_test,kex-faults,83,+TEST=kex-faults,))
 $(eval $(call kd_tb_test,kex-resets,84,+TEST=kex-resets,))
-$(eval $(call kd_tb_test,kex-rotation,85,+TEST=kex-rotation,))
 
 # STATUS on edges 3 and 4 after a management reset, with both busy bits set there
 TESTS += test-tb-regs-presetn-status
