@@ -54,7 +54,7 @@
 
   // reset values and implemented bits
   localparam logic [31:0] RESET_ID = 32'h4B44_4F54;
-  localparam logic [31:0] RESET_VERSION = 32'h0001_0001;
+  localparam logic [31:0] RESET_VERSION = 32'h0001_0002;
   localparam logic [31:0] RESET_CTRL = 32'h0000_0004;
   localparam logic [31:0] RESET_THR = 32'h0A08_0A08;
   localparam logic [31:0] RESET_MISMATCH_LIMIT = 32'h0000_0003;
@@ -133,6 +133,15 @@
     if (addr == REG_TTI_IRQ_EN || addr == REG_TCM_IRQ_EN) return REG_RW;
     if (addr >= REG_TCM_ALARM1 && addr <= REG_TCM_ALARM6) return REG_W1C;
     if (addr >= REG_TCM_CNT_FIRST && addr <= REG_TCM_CNT_LAST) return REG_BANK;
+
+    // Key-exchange channel window. KEX_RX_DATA counts as write-only here, because with no
+    // message to read its read is refused and returns zero, as a write-only register's is.
+    if (addr >= 12'h400 && addr <= 12'h408) return REG_RW;
+    if (addr >= 12'h40C && addr <= 12'h418) return REG_WO;
+    if (addr >= 12'h41C && addr <= 12'h43C) return REG_RO;
+    if (addr == 12'h440) return REG_W1C;
+    if (addr == 12'h444) return REG_RW;
+    if (addr >= 12'h480 && addr <= 12'h4BC) return REG_RO;
     return REG_NONE;
   endfunction
 
@@ -663,7 +672,7 @@
     logic [31:0] refused_commands[11] = '{
         32'h0, 32'h3, 32'h5, 32'h6, 32'h9, 32'hA, 32'hC, 32'hF, 32'h300, 32'hFFFF_FFF0, 32'hFFFF_FFFF
     };
-    logic [31:0] refused_injections[3] = '{32'h0, 32'h8_0000, 32'hFFF8_0000};
+    logic [31:0] refused_injections[3] = '{32'h0, 32'h100_0000, 32'hFF00_0000};
     bit err;
 
     // KEY_STAGED bit by bit after a partial-strobe write, and no key reads back
