@@ -719,8 +719,8 @@ the error goes into a later word again, so each insertion counts exactly once, h
 take to align. A double error waits until a single error inserted before it has been counted.
 
 The channel bits (23:19) act in ``pclk`` in the cycle in which the ``INJECT`` write is accepted, while
-the other bits of the same write take the handshake as usual. An accepted ``INJECT`` sets ``CMD_BUSY``
-whatever bits it carries. The channel's rules for these errors are in the specification's section on the key-exchange channel.
+the other bits of the same write take the handshake as usual. An ``INJECT`` that carries channel bits
+only starts no handshake and leaves ``CMD_BUSY`` clear, while one with any other bit sets it. The channel's rules for these errors are in the specification's section on the key-exchange channel.
 
 A write to ``CMD`` or ``INJECT`` is refused with ``pslverr`` and has no effect when:
 
@@ -1242,7 +1242,8 @@ Trail trace window
      - The valid bit of the table and layer read
    * - 9
      - ``UNCORR``
-     - The word read was uncorrectable
+     - The word read was uncorrectable. A word not written since the datapath reset is read
+       unchecked and never sets it
 
 Only ``TTI_READ`` changes ``TTI_RDATA``. The command keeps ``CMD_BUSY`` set until the result is in
 ``TTI_RDATA``, so the first read of ``TTI_RDATA`` after ``CMD_BUSY`` has cleared returns it. While
@@ -1280,6 +1281,13 @@ tables. For example, to send an SM trace, write each byte ``b`` (0 to 63) with `
 then validate it with ``TTI_ADDR`` = 0 and ``CMD`` = 0x00000040. To read byte 20 of the accepted
 TCM2 trace, write ``TTI_ADDR`` = 0x00002314 and ``CMD`` = 0x00000020, wait for ``CMD_BUSY`` to clear
 and read ``TTI_RDATA``.
+
+Loading the tables after power-up or after a datapath reset never sets ``TTI_ALARM`` bits 8 and 9 or
+moves ``CNT_TTI_ECC_CORR`` and ``CNT_TTI_ECC_UNCORR``, whatever the RAM held, and each command keeps
+``CMD_BUSY`` set no longer than at any other time. This is because a word is read unchecked until it
+has been written since the datapath reset, the read half of a ``TTI_WRITE`` included, as the
+specification's table ECC rules give. An error injected with ``INJECT`` is stored by a write, so it
+is counted like any other.
 
 Level status and delay measurement
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
