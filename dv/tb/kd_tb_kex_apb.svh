@@ -285,7 +285,7 @@
   endfunction
 
   // fill and send; the message takes the next sequence number only when the send is accepted
-  task automatic kex_send(input bit from_a, kd_kex_msg m, output bit refused);
+  task automatic kex_submit(input bit from_a, kd_kex_msg m, output bit refused);
     int dir = end_of(from_a);
     kd_kex_dir d = get_kex_dir(dir);
     logic [31:0] unused;
@@ -308,7 +308,7 @@
 
   task automatic kex_send_ok(input bit from_a, kd_kex_msg m);
     bit refused;
-    kex_send(from_a, m, refused);
+    kex_submit(from_a, m, refused);
     if (refused)
       fail($sformatf("%s: send of %0d bytes refused", from_a ? "A" : "B", m.len));
   endtask

@@ -201,9 +201,11 @@
   endtask
 
   task automatic kex_campaign_start();
+    kd_kex_dir ab = get_kex_dir(0);
+    kd_kex_dir ba = get_kex_dir(1);
     kex_start();
-    get_kex_dir(0).far_model = 0;
-    get_kex_dir(1).far_model = 0;
+    ab.far_model = 0;
+    ba.far_model = 0;
     kex_auto_read = '{1, 1};
     kex_reader(1);
     kex_reader(0);

@@ -250,7 +250,7 @@
     kex_send_ok(1, kex_message(1, 5, PAY_RANDOM));
     m = kex_message(1, 6, PAY_RANDOM);
     kex_wait_fill(1);
-    kex_send(1, m, refused);
+    kex_submit(1, m, refused);
     if (!refused) fail("A: send with the sequence number at all ones was taken");
     kex_wait_delivered(1, 60);
     kex_check_seq_floor(1, 64'hFFFF_FFFF_FFFF_FFFE, "after exhaustion");
