@@ -698,6 +698,10 @@ module kd_tb_line_mon #(
               prev_mfas = -1;
               smf_index = -1;
               bip_frames = 0;
+
+              // The line stopped (a datapath reset), so the tag due after the grid comes back
+              // belongs to an SMF the model never saw end.
+              prev_tag_state = 0;
             end
             lane_word = 0;
             frame_number = (frame_number + 1) % LLM_MOD;
