@@ -257,6 +257,15 @@
     join_none
   endtask
 
+  // one enable of an end, the other kept as software last wrote it
+  task automatic kex_set_tx(input bit is_a, input bit on);
+    kex_enable(is_a, on, kex_rx_on[end_of(is_a)]);
+  endtask
+
+  task automatic kex_set_rx(input bit is_a, input bit on);
+    kex_enable(is_a, kex_tx_on[end_of(is_a)], on);
+  endtask
+
   // payload kinds: random, plaintext dense in 0x7E and 0x7D, and ciphertext all 0x7E and 0x7D
   localparam int PAY_RANDOM = 0;
   localparam int PAY_DENSE = 1;

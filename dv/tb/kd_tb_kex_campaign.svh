@@ -129,7 +129,7 @@
         m.may_lose = 1;
         kex_send_ok(from_a, m);
         kex_wait_in_frame(from_a, 30);
-        kex_enable(from_a, 0, 1);
+        kex_set_tx(from_a, 0);
         kex_recorded(from_a, recorded);
         if (recorded.size() > 0) begin
           stream = recorded;
@@ -145,7 +145,7 @@
         for (int i = 0; i < 40; i++) stream.push_back(i < 4 ? (i == 3 ? 8'h01 : 8'h00) : 8'h31 + i % 9);
         kex_client_bytes(from_a, stream);
         kex_client_drain(from_a);
-        kex_enable(from_a, 1, 1);
+        kex_set_tx(from_a, 1);
         kex_frames(4);
       end
       default: begin
@@ -153,9 +153,9 @@
         m.may_lose = 1;
         kex_send_ok(from_a, m);
         kex_wait_in_frame(from_a, 30);
-        kex_enable(!from_a, 1, 0);
+        kex_set_rx(!from_a, 0);
         kex_frames(2);
-        kex_enable(!from_a, 1, 1);
+        kex_set_rx(!from_a, 1);
         kex_wait_on_line(from_a, 100);
       end
     endcase

@@ -854,9 +854,9 @@
     d_ab.drops_allowed += 1;
     kex_baseline(1);
     kex_baseline(0);
-    kex_enable(1, 0, 1);
+    kex_set_tx(1, 0);
     kex_frames(6);
-    kex_enable(1, 1, 1);
+    kex_set_tx(1, 1);
     kex_wait_on_line(0, 100);
     kex_frames(4);
     kex_both_pass("A's transmit enable off");
@@ -868,9 +868,9 @@
 
     kex_both_in_flight(ab, ba);
     kex_baseline(0);
-    kex_enable(0, 1, 0);
+    kex_set_rx(0, 0);
     kex_frames(6);
-    kex_enable(0, 1, 1);
+    kex_set_rx(0, 1);
     kex_wait_on_line(1, 100);
     kex_frames(4);
     kex_both_pass("B's receive enable off");
