@@ -242,9 +242,16 @@
     end
   endtask
 
+  // Only the last change settles the paths, three frames after it, so that a change soon after
+  // another keeps both unchecked.
+  int kex_path_changes = 0;
+
   task automatic kex_enable(input bit is_a, input bit tx_en, input bit rx_en);
     kd_kex_dir d = get_kex_dir(end_of(is_a));
+    int change;
     kex_paths(0);
+    kex_path_changes++;
+    change = kex_path_changes;
     kex_write(is_a, KEX_CTRL, (tx_en << KEX_TX_EN) | (rx_en << KEX_RX_EN));
     kex_tx_on[end_of(is_a)] = tx_en;
     kex_rx_on[end_of(is_a)] = rx_en;
@@ -252,7 +259,7 @@
     fork
       begin
         repeat (3 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
-        kex_paths(1);
+        if (change == kex_path_changes) kex_paths(1);
       end
     join_none
   endtask
