@@ -242,9 +242,16 @@
     end
   endtask
 
+  // Only the last change settles the paths, three frames after it, so that a change soon after
+  // another keeps both unchecked.
+  int kex_path_changes = 0;
+
   task automatic kex_enable(input bit is_a, input bit tx_en, input bit rx_en);
     kd_kex_dir d = get_kex_dir(end_of(is_a));
+    int change;
     kex_paths(0);
+    kex_path_changes++;
+    change = kex_path_changes;
     kex_write(is_a, KEX_CTRL, (tx_en << KEX_TX_EN) | (rx_en << KEX_RX_EN));
     kex_tx_on[end_of(is_a)] = tx_en;
     kex_rx_on[end_of(is_a)] = rx_en;
@@ -252,9 +259,18 @@
     fork
       begin
         repeat (3 * CYCLES_PER_FRAME) @(posedge tb_otne.clk);
-        kex_paths(1);
+        if (change == kex_path_changes) kex_paths(1);
       end
     join_none
+  endtask
+
+  // one enable of an end, the other kept as software last wrote it
+  task automatic kex_set_tx(input bit is_a, input bit on);
+    kex_enable(is_a, on, kex_rx_on[end_of(is_a)]);
+  endtask
+
+  task automatic kex_set_rx(input bit is_a, input bit on);
+    kex_enable(is_a, kex_tx_on[end_of(is_a)], on);
   endtask
 
   // payload kinds: random, plaintext dense in 0x7E and 0x7D, and ciphertext all 0x7E and 0x7D
@@ -285,7 +301,7 @@
   endfunction
 
   // fill and send; the message takes the next sequence number only when the send is accepted
-  task automatic kex_send(input bit from_a, kd_kex_msg m, output bit refused);
+  task automatic kex_submit(input bit from_a, kd_kex_msg m, output bit refused);
     int dir = end_of(from_a);
     kd_kex_dir d = get_kex_dir(dir);
     logic [31:0] unused;
@@ -308,7 +324,7 @@
 
   task automatic kex_send_ok(input bit from_a, kd_kex_msg m);
     bit refused;
-    kex_send(from_a, m, refused);
+    kex_submit(from_a, m, refused);
     if (refused)
       fail($sformatf("%s: send of %0d bytes refused", from_a ? "A" : "B", m.len));
   endtask
