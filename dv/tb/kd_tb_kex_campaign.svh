@@ -129,7 +129,7 @@
         m.may_lose = 1;
         kex_send_ok(from_a, m);
         kex_wait_in_frame(from_a, 30);
-        kex_enable(from_a, 0, 1);
+        kex_set_tx(from_a, 0);
         kex_recorded(from_a, recorded);
         if (recorded.size() > 0) begin
           stream = recorded;
@@ -145,7 +145,7 @@
         for (int i = 0; i < 40; i++) stream.push_back(i < 4 ? (i == 3 ? 8'h01 : 8'h00) : 8'h31 + i % 9);
         kex_client_bytes(from_a, stream);
         kex_client_drain(from_a);
-        kex_enable(from_a, 1, 1);
+        kex_set_tx(from_a, 1);
         kex_frames(4);
       end
       default: begin
@@ -153,9 +153,9 @@
         m.may_lose = 1;
         kex_send_ok(from_a, m);
         kex_wait_in_frame(from_a, 30);
-        kex_enable(!from_a, 1, 0);
+        kex_set_rx(!from_a, 0);
         kex_frames(2);
-        kex_enable(!from_a, 1, 1);
+        kex_set_rx(!from_a, 1);
         kex_wait_on_line(from_a, 100);
       end
     endcase
@@ -201,9 +201,11 @@
   endtask
 
   task automatic kex_campaign_start();
+    kd_kex_dir ab = get_kex_dir(0);
+    kd_kex_dir ba = get_kex_dir(1);
     kex_start();
-    get_kex_dir(0).far_model = 0;
-    get_kex_dir(1).far_model = 0;
+    ab.far_model = 0;
+    ba.far_model = 0;
     kex_auto_read = '{1, 1};
     kex_reader(1);
     kex_reader(0);
