@@ -367,8 +367,9 @@ named ``kd_kex_sva`` are the bound checkers of the channel unit.
      - The floor compare and update are one step at tag pass, and jobs run in the order their frames
        closed. The check at the closing flag is only a filter against the larger of the floor and the
        numbers of the queued jobs
-     - ``test-kex-replay``, ``test-tb-kex-replay`` (copies before and after a later message and while
-       its job is queued, sent by the far end's client with its channel transmit enable off)
+     - ``test-kex-unit-replay`` (copies before and after a later message and while its job is
+       queued, and reordered frames), ``test-tb-kex-replay`` (the same copies sent by the far end's
+       client with its channel transmit enable off), and the channel's Murphi models (``make model``)
    * - DR-22
      - With one two-byte SECDED word per access, 64 back-to-back data-port writes held the port for 128
        cycles, which at a 25 MHz ``pclk`` is 4.4 frames against a two-word line buffer, so the message
@@ -377,8 +378,9 @@ named ``kd_kex_sva`` are the bound checkers of the channel unit.
      - Two macros side by side per direction move four bytes an access, reads come from a prefetch
        register, and the port serves the framer or deframer, then APB, then the engine. The space
        gives four slots per direction, and the specification gives each user's share of the port
-     - ``test-kex-port-load`` (data ports at full APB rate, both directions on a full queue, ``pclk``
-       at 25 MHz, no underrun and no loss), ``test-tb-kex-full-queue``
+     - ``test-kex-unit-stream`` (data ports at full APB rate, both directions on a full queue,
+       ``pclk`` at 25 MHz, no underrun and no loss), ``test-tb-kex-replay`` (full queues both ways at
+       a 25 MHz ``pclk``, no underrun)
    * - DR-23
      - Message A in slot 0 is on the wire and message B in slot 1 is committed. The plan made "the
        other slot" the next fill slot, which is slot 0, so the next message's writes overwrote A while
@@ -387,8 +389,9 @@ named ``kd_kex_sva`` are the bound checkers of the channel unit.
      - Every slot has a state and only a free slot becomes the fill slot. Data-port writes and sends
        with no fill slot are refused with ``pslverr`` and counted, and ``kd_kex_sva`` checks that no
        APB write reaches a slot other than the fill slot
-     - ``test-kex-fill-refuse`` (writes and sends with every slot committed or on the wire), every
-       message on the wire compared with the model
+     - ``test-kex-unit-nofill`` (writes and sends with every slot committed or on the wire),
+       ``test-kex-unit-fillmeet`` (a send swept over every cycle around a closing flag), the proof
+       ``formal-kex_slots``, and every message on the wire compared with the model
    * - DR-24
      - A receive key load arrives while a 256-byte job that passed its tag under the old key is
        decrypting, so its last blocks decrypt under the new key and software reads garbage as good. A
@@ -398,8 +401,8 @@ named ``kd_kex_sva`` are the bound checkers of the channel unit.
      - A receive load waits until the engine is between jobs. The running job finishes under the old
        key, every queued receive job and the frame in the deframer are dropped and counted, and then
        the key, floor and hash key are installed, with ``RX_KEY_BUSY`` set until the end
-     - ``test-kex-rx-key-load`` (loads during a decrypt, a tag compare, with jobs queued and in
-       mid-frame), ``test-tb-kex-key-load``
+     - ``test-kex-unit-rxkey`` (loads during a decrypt, a tag compare, with jobs queued and in
+       mid-frame), ``test-tb-kex-resets`` (key loads in mid-message), the proof ``formal-kex_queue``
    * - DR-25
      - After any job the on-the-fly key register holds round keys 13 and 14, from which the key
        follows, and the GHASH operand holds H. A hash-key job running at a zeroize wrote H back after
@@ -408,24 +411,25 @@ named ``kd_kex_sva`` are the bound checkers of the channel unit.
      - Zeroize first stops the engine, framer and deframer and blocks their writes, then clears the
        keys, round key, state, counter block, GHASH operand, accumulator and tag, the sequence number
        and floor, and overwrites every slot row, with ``ZEROIZE_BUSY`` set until done
-     - ``test-kex-zeroize`` (during a hash-key, a transmit and a decrypt job, every register and slot
-       word zero afterwards), ``kd_kex_sva``, ``test-tb-kex-zeroize``
+     - ``test-kex-unit-zeroize`` (during a hash-key, a transmit and a decrypt job, every readable
+       register cleared), the bound checkers ``kd_kex_sva`` and ``kd_kex_eng_sva`` (every engine
+       working register zero after a stop), ``test-tb-kex-resets`` (zeroize in mid-message)
    * - DR-26
      - Loaded at 2^64 - 2, two sends passed the exhaustion check before the first job ran, and the
        number wrapped to 0 at encryption
      - Medium
      - The send takes the number, a send that would take all ones is refused and the number never
        wraps. ``kd_kex_sva`` checks that the number strictly rises under one key at the engine's input
-     - ``test-kex-seq-top`` (a load near the top, sends until refused, no repeated or wrapped number
-       on the line)
+     - ``test-kex-unit-seqtop`` (a load near the top, sends until refused, no repeated or wrapped
+       number on the line), ``test-tb-kex-messages``, the proof ``formal-kex_keys``
    * - DR-27
      - A double error arises in a slot's ciphertext after its job, while it waits to go out. The framer
        sent the decoded word under a fresh FCS, so the far end counted a tag failure and the near end
        counted the message as sent
      - Medium
      - The framer sends an abort, counts a transmit double-error drop and frees the slot
-     - ``test-kex-ecc`` (double errors injected into a committed slot before it goes out, the abort on
-       the line), ``test-tb-kex-ecc`` (the counts at both ends)
+     - ``test-kex-unit-ecc`` (double errors injected into a committed slot before it goes out, the
+       abort on the line), ``test-tb-kex-faults`` (the counts at both ends)
    * - DR-28
      - The planned replay test reloaded the sender with an old number, which encrypts new data under an
        IV already used with that key. That breaks the no-repeat invariant and is not a replay. After a
@@ -433,8 +437,8 @@ named ``kd_kex_sva`` are the bound checkers of the channel unit.
      - Medium
      - Replays are recorded frames sent again (DR-21). ``KEX_TX_SEQ`` and ``KEX_RX_FLOOR`` can be read,
        and the no-repeat assertion covers the channel engine
-     - ``test-tb-kex-replay``, ``test-tb-kex-resets`` (the number and floor read after traffic and
-       after each reset)
+     - ``test-tb-kex-replay``, ``test-tb-kex-resets`` and ``test-kex-unit-reset`` (the number and
+       floor read after traffic and after each reset)
    * - DR-29
      - A 256-byte slot cannot hold the 288 bytes of header, payload, tag and FCS. A deframer that stored
        until the closing flag and checked the length only there could write a long or forged frame
@@ -443,5 +447,5 @@ named ``kd_kex_sva`` are the bound checkers of the channel unit.
      - A slot holds the payload only, the header and tag sit in registers beside it, the write address
        is bounded by the header's length, and a frame that runs past 12 + length + 20 bytes is dropped
        at that byte. ``kd_kex_sva`` checks that no deframer write leaves its slot
-     - ``test-kex-length`` (frames longer and shorter than their header says, and 300 bytes without
-       a flag, each dropped and counted with no other slot touched)
+     - ``test-kex-unit-lenmis`` (frames longer and shorter than their header says, and 300 bytes
+       without a flag, each dropped and counted with no other slot touched), ``test-tb-kex-replay``
