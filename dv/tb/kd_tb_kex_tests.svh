@@ -1,4 +1,4 @@
-  // Key-exchange channel runs: messages, full queues, replays, faults, resets and a key rotation
+  // Key-exchange channel runs: messages and a key rotation, replays, faults, resets
 
   // the last message each direction delivered, as the far end's software read it
   byte unsigned kex_last_read[2][$];
@@ -7,7 +7,7 @@
   `include "kd_tb_kex_apb.svh"
 
   function automatic bit kex_owns(input string name);
-    return name inside {"kex-messages", "kex-replay", "kex-faults", "kex-resets", "kex-rotation"};
+    return name inside {"kex-messages", "kex-replay", "kex-faults", "kex-resets"};
   endfunction
 
   function automatic int kex_errors();
@@ -149,7 +149,8 @@
   endtask
 
   // ------------------------------------------------------------------------------------------
-  // messages both ways, visibility, full queues, tag insertion, refusals, sequence exhaustion
+  // messages both ways, visibility, full queues, tag insertion, refusals, sequence exhaustion, and
+  // traffic keys agreed over the channel
 
   task automatic kex_messages_test();
     int lengths_a[$] = '{17, 15, 16, 1, 255, 256};
@@ -238,6 +239,9 @@
     kex_check_seq_floor(1, kex_last_delivered_seq(1), "after traffic");
     kex_check_seq_floor(0, kex_last_delivered_seq(0), "after traffic");
 
+    // traffic keys agreed over the channel and switched, inside the same checked window
+    kex_rotation_rounds();
+
     // sequence exhaustion: two sends from 2^64 - 3, then refusal at all ones
     kex_wait_tx_idle(1);
     kex_load_pair(1, 64'hFFFF_FFFF_FFFF_FFFD, refused);
@@ -246,7 +250,7 @@
     kex_send_ok(1, kex_message(1, 5, PAY_RANDOM));
     m = kex_message(1, 6, PAY_RANDOM);
     kex_wait_fill(1);
-    kex_send(1, m, refused);
+    kex_submit(1, m, refused);
     if (!refused) fail("A: send with the sequence number at all ones was taken");
     kex_wait_delivered(1, 60);
     kex_check_seq_floor(1, 64'hFFFF_FFFF_FFFF_FFFE, "after exhaustion");
@@ -850,9 +854,9 @@
     d_ab.drops_allowed += 1;
     kex_baseline(1);
     kex_baseline(0);
-    kex_enable(1, 0, 1);
+    kex_set_tx(1, 0);
     kex_frames(6);
-    kex_enable(1, 1, 1);
+    kex_set_tx(1, 1);
     kex_wait_on_line(0, 100);
     kex_frames(4);
     kex_both_pass("A's transmit enable off");
@@ -864,9 +868,9 @@
 
     kex_both_in_flight(ab, ba);
     kex_baseline(0);
-    kex_enable(0, 1, 0);
+    kex_set_rx(0, 0);
     kex_frames(6);
-    kex_enable(0, 1, 1);
+    kex_set_rx(0, 1);
     kex_wait_on_line(1, 100);
     kex_frames(4);
     kex_both_pass("B's receive enable off");
@@ -887,7 +891,7 @@
   // ------------------------------------------------------------------------------------------
   // traffic keys agreed over the channel, loaded at both ends and switched with no failed SMF
 
-  task automatic kex_rotation_test();
+  task automatic kex_rotation_rounds();
     kd_kex_msg share_a;
     kd_kex_msg share_b;
     logic [255:0] agreed;
@@ -895,12 +899,6 @@
     logic [255:0] heard_at_b;
     longint unsigned start;
 
-    kex_start();
-    kex_auto_read = '{1, 1};
-    kex_reader(1);
-    kex_reader(0);
-    kex_frames(4);
-    open_window();
     for (int round = 0; round < 2; round++) begin
       share_a = kex_message(1, 32, PAY_RANDOM, 8'h10);
       share_b = kex_message(0, 32, PAY_RANDOM, 8'h11);
@@ -925,8 +923,6 @@
       kex_traffic_switch(0, ~agreed, start + 7);
       kex_frames(40);
     end
-    kex_final_checks();
-    kex_traffic_clean();
   endtask
 
   // load the agreed key into the standby slots of one direction and switch to it
@@ -968,7 +964,6 @@
       "kex-replay": kex_replay_test();
       "kex-faults": kex_faults_test();
       "kex-resets": kex_resets_test();
-      "kex-rotation": kex_rotation_test();
       default: fail($sformatf("no channel test %s", test));
     endcase
   endtask
