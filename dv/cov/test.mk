@@ -18,7 +18,8 @@ COV_VERILATE := verilator --cc --exe --main --timing --assert --coverage-line --
 	-LDFLAGS $(abspath $(COV_MODEL)).so -LDFLAGS -Wl,-rpath,$(abspath $(dir $(COV_MODEL)))
 
 # testbenches: file list and top; tb is the top-level bench shared by every top-level run
-COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain kex kex_eng lrx ltx ltx_lrx mgt ohp sec line_check tcm tti
+COV_BENCHES := tb aes fdec fec_chain fenc frm frm_chain kex kex_eng lrx ltx ltx_lrx mgt ohp sec line_check tcm tti \
+	tti_macro
 cov_list_aes := dv/aes/tb_aes.f
 cov_list_fenc := dv/fec/tb_fenc.f
 cov_list_fdec := dv/fec/tb_fdec.f
@@ -35,9 +36,12 @@ cov_list_ohp := dv/ohp/tb_ohp.f
 cov_list_sec := dv/sec/tb_sec.f
 cov_list_tcm := dv/tcm/tb_tcm.f
 cov_list_tti := dv/tti/tb_tti.f
+# the trail trace bench on the macro model, the only coverage run of the RAM tile module
+cov_list_tti_macro := dv/tti/tb_tti_macro.f
+cov_top_tti_macro := tb_tti
 cov_list_tb := dv/tb/tb.f
 cov_list_line_check := dv/tb/tb_line_check.f
-cov_top = $(if $(filter tb,$(1)),tb_otne,tb_$(1))
+cov_top = $(or $(cov_top_$(1)),$(if $(filter tb,$(1)),tb_otne,tb_$(1)))
 cov_control_tb := dv/cov/top.vlt
 cov_control_sec := dv/cov/sec.vlt
 cov_control = $(or $(cov_control_$(1)),dv/cov/unit.vlt)
@@ -52,9 +56,9 @@ cov_flags_kex_eng := -LDFLAGS $(abspath $(COV_KEX_REF)).so
 # The top-level runs are the tests of dv/tb/test.mk named in COV_TB_RUNS, with their seed and
 # plusargs and, ahead of them, the plusargs that shorten them. README.rst says why these tests.
 COV_UNIT_RUNS = $(filter-out $(COV_UNIT_SKIP),fdec-1 aes-1 aes-2 fenc-1 fdec-limit fec_chain-1 frm-scr \
-	frm-txg frm-rx frm_chain-1 ltx-1 ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 tcm-1 tcm-5 \
+	frm-txg frm-rx frm_chain-1 ltx-1 ltx_lrx-1 mgt-1 mgt-7 ohp-1 ohp-5 line_check-1 tcm-1 tcm-5 tcm-2 \
 	$(addprefix lrx-,$(LRX_RUNS) $(COV_LRX_RUNS)) $(addprefix sec-,$(SEC_TESTS)) \
-	$(addprefix tti-,$(TTI_TESTS)) tti-basic_frame408 kex_eng-1 \
+	$(addprefix tti-,$(TTI_TESTS)) tti-basic_frame408 tti_macro-inject kex_eng-1 \
 	$(addprefix kex-,$(COV_KEX_RUNS)))
 
 # Unit runs that reach no line, branch, cover point or bin that the other runs miss. The merge of
@@ -109,7 +113,7 @@ cov_seed = $(or $(cov_seed_$(1)),$(cov_seed_by_bench))
 cov_seed_by_bench = $(if $(filter tb,$(call cov_bench,$(1))),$(tb_seed_$(call cov_tag,$(1))),$(if \
 	$(filter lrx,$(call cov_bench,$(1))),$(call lrx_arg,2,$(call cov_tag,$(1))),$(if \
 	$(filter kex,$(call cov_bench,$(1))),$(call kex_seed,$(call cov_tag,$(1))),$(if \
-	$(filter sec line_check tti,$(call cov_bench,$(1))),1,$(call cov_tag,$(1))))))
+	$(filter sec line_check tti tti_macro,$(call cov_bench,$(1))),1,$(call cov_tag,$(1))))))
 
 cov_args_frm-scr := +SEED=1 +PART=scr
 cov_args_frm-txg := +SEED=2 +PART=txg
@@ -124,7 +128,7 @@ cov_args_lrx = +MODE=$(call lrx_arg,1,$(1)) +SEED=$(call lrx_arg,2,$(1)) +VALID=
 cov_args = $(or $(cov_args_$(1)),$(call cov_args_by_bench,$(call cov_bench,$(1)),$(call cov_tag,$(1))))
 cov_args_by_bench = $(if $(filter tb,$(1)),$(tb_cov_args_$(2)) $(tb_args_$(2)),$(if \
 	$(filter lrx,$(1)),$(call cov_args_lrx,$(2)),$(if $(filter kex,$(1)),$(call cov_args_kex,$(2)),$(if \
-	$(filter sec tti,$(1)),+TEST=$(2),$(if $(filter $(COV_SEEDED),$(1)),+SEED=$(2))))))
+	$(filter sec tti tti_macro,$(1)),+TEST=$(2),$(if $(filter $(COV_SEEDED),$(1)),+SEED=$(2))))))
 COV_SEEDED := aes frm_chain ltx ltx_lrx mgt ohp tcm
 
 # Every register and every testbench variable without an initializer starts from a random value
