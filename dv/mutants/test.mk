@@ -23,3 +23,15 @@ mutant-$(1): $(call mutant_test,$(1))
 	+@MUTANT_BUILD=$(MUTANT_OUT) MUTANT_MODEL_LIB=$(abspath $(MODEL_LIB)).so bash dv/mutants/run.sh --one $(1)
 endef
 $(foreach id,$(MUTANT_IDS),$(eval $(call mutant_row,$(id))))
+
+# Miter proofs of the channel slots rows, with the M52 environment checked in the smoke bench first
+.PHONY: mutants-pair
+mutants-pair: model-lib
+	$(call kd_sim,dv/mutants/harness/smoke_pair_env.f,tb_kex_smoke,1,+TEST=basic,$(BUILD)/test/pair_env_basic.log)
+	$(call kd_sim,dv/mutants/harness/smoke_pair_env.f,tb_kex_smoke,2,+TEST=zeroize,$(BUILD)/test/pair_env_zeroize.log)
+	$(call kd_sim,dv/mutants/harness/smoke_pair_env.f,tb_kex_smoke,3,+TEST=rxkey,$(BUILD)/test/pair_env_rxkey.log)
+	$(call kd_sim,dv/mutants/harness/smoke_pair_env.f,tb_kex_smoke,4,+TEST=linecut,$(BUILD)/test/pair_env_linecut.log)
+	$(call kd_sim,dv/mutants/harness/smoke_pair_env.f,tb_kex_smoke,5,+TEST=errors,$(BUILD)/test/pair_env_errors.log)
+	$(call kd_sim,dv/mutants/harness/smoke_pair_env.f,tb_kex_smoke,6,+TEST=overrun,$(BUILD)/test/pair_env_overrun.log)
+	MUTANT_BUILD=$(MUTANT_OUT) bash dv/mutants/pair.sh M51
+	MUTANT_BUILD=$(MUTANT_OUT) bash dv/mutants/pair.sh M52
