@@ -1319,8 +1319,11 @@ On transmit the four bytes of a frame are the next 32-bit word of the framer, by
 going first. On receive the four bytes of a frame reach the deframer as one word, or as a gap when
 the frame was not qualified or any of its four bytes sits in an uncorrectable codeword. A qualified
 frame is one whose words 0, 102 and 204 are in frame, in multiframe and lane-aligned, and whose FAS
-and the next frame's FAS are right, as for the TCM fields (see `Qualification`_). The word of a gap
-is never used.
+and the next frame's FAS are right, as for the TCM fields (see `Qualification`_). Word 306 itself must
+also have arrived, in frame, in multiframe, lane-aligned and with no flywheel break, or the frame
+gives a gap. The word of a gap is never used. The item of a frame is decided when the next frame
+starts, so the first frame after a datapath reset gives none. The zeros toward the client are
+written ahead of the client squelch, so while the client gets ODU-AIS it sees all ones there too.
 
 Wire format
 ~~~~~~~~~~~
