@@ -396,14 +396,27 @@ module kd_mgt (
 
   // Reset indications. Each side reads the other's reset only through a synchronizer in its own
   // clock and reset, so the indication never changes between its own edges and its takes stay whole.
+  // DP_READY follows the bank's ready flag, which rst_n clears and which sets once the bank has been
+  // cleared. The clk copy of DP_READY resets to 1, so the bank waits to see pclk refuse its reads.
   wire mgt_dp_ready;
+  wire mgt_dp_ready_c;
+  wire mgt_bank_ready;
   wire mgt_mg_up;
 
   kd_sync2 u_dp_ready_sync (
       .clk  (pclk),
       .rst_n(presetn),
-      .din  (rst_n),
+      .din  (mgt_bank_ready),
       .dout (mgt_dp_ready)
+  );
+
+  kd_sync2 #(
+      .RESET_VALUE(1'b1)
+  ) u_dp_ready_back_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (mgt_dp_ready),
+      .dout (mgt_dp_ready_c)
   );
 
   kd_sync2 u_mg_up_sync (
@@ -877,6 +890,8 @@ module kd_mgt (
       .val_tx_ctr1       (val_tx_ctr1),
       .val_rx_floor0     (val_rx_floor0),
       .val_rx_floor1     (val_rx_floor1),
+      .dp_ready_c        (mgt_dp_ready_c),
+      .bank_ready        (mgt_bank_ready),
       .bank_sel          (mgt_bank_sel),
       .bank_rdata        (mgt_bank_rdata)
   );

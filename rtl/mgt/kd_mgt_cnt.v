@@ -1,6 +1,8 @@
 // Event counters and the snapshot bank, in clk. Every counter saturates at 32 bits. A snapshot
 // copies all counters and the four 64-bit values into the bank on one edge, and a snapshot with
 // clear restarts each counter from that cycle's increment, so no event is lost across a clear.
+// pclk reads the bank straight from its flops, so they have no reset and change only while pclk
+// refuses bank reads: after a datapath reset we clear them once DP_READY is seen low in clk.
 module kd_mgt_cnt (
     clk,
     rst_n,
@@ -41,6 +43,8 @@ module kd_mgt_cnt (
     val_tx_ctr1,
     val_rx_floor0,
     val_rx_floor1,
+    dp_ready_c,
+    bank_ready,
     bank_sel,
     bank_rdata
 );
@@ -89,6 +93,9 @@ module kd_mgt_cnt (
   input wire [KD_CTR_W-1:0] val_tx_ctr1;
   input wire [KD_CTR_W-1:0] val_rx_floor0;
   input wire [KD_CTR_W-1:0] val_rx_floor1;
+  // DP_READY seen in clk, and our answer that the bank is cleared
+  input wire dp_ready_c;
+  output wire bank_ready;
   // bank read port, driven from pclk while the bank is still
   input wire [6:0] bank_sel;
   output reg [KD_CNT_W-1:0] bank_rdata;
@@ -158,6 +165,20 @@ module kd_mgt_cnt (
     end
   end
 
+  // clear after a datapath reset
+  reg  bank_ready_q;
+  wire wipe = !bank_ready_q && !dp_ready_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_ready_q <= 1'b0;
+    end else if (wipe) begin
+      bank_ready_q <= 1'b1;
+    end
+  end
+
+  assign bank_ready = bank_ready_q;
+
   // counters and their bank copies
   wire                          take = snap || snap_clear;
   wire [KD_CNT_W*BANK_ROWS-1:0] bank_flat;
@@ -174,12 +195,16 @@ module kd_mgt_cnt (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= {KD_CNT_W{1'b0}};
-          bank_q  <= {KD_CNT_W{1'b0}};
         end else begin
           count_q <= snap_clear ? {{(KD_CNT_W - INC_W) {1'b0}}, inc} : sum_sat;
-          if (take) begin
-            bank_q <= count_q;
-          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wipe) begin
+          bank_q <= {KD_CNT_W{1'b0}};
+        end else if (take) begin
+          bank_q <= count_q;
         end
       end
 
@@ -190,8 +215,8 @@ module kd_mgt_cnt (
   // 64-bit values, low word first
   reg [64*KD_VAL_NUM-1:0] val_bank_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (wipe) begin
       val_bank_q <= {64 * KD_VAL_NUM{1'b0}};
     end else if (take) begin
       val_bank_q <= {val_rx_floor1, val_rx_floor0, val_tx_ctr1, val_tx_ctr0};
