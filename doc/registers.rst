@@ -1801,17 +1801,20 @@ reset of one domain alone does.
 
 The block takes each reset release on the second edge of that domain's clock. Each side sees the
 other side's reset only through a synchronizer in its own clock, so ``DP_READY`` clears on the second
-or third ``pclk`` edge after ``rst_n`` asserts and sets on the second ``pclk`` edge after both resets
-have been released inside the block. A command accepted in the cycles before ``DP_READY`` clears is
-aborted with the reset, and a counter read there may return zero, because the counters are already
-cleared. Counting ``pclk`` edges from the release of ``presetn``, an access that completes on
+or third ``pclk`` edge after ``rst_n`` asserts. The datapath clears the snapshot bank only once it
+has seen ``DP_READY`` clear, on the third ``clk`` edge after it takes the release of ``rst_n``, and
+``DP_READY`` sets on the second or third ``pclk`` edge after that, or on the second ``pclk`` edge
+after the block takes the release of ``presetn`` if that is later. A command accepted in the cycles before ``DP_READY``
+clears is aborted with the reset, and a counter read there returns the bank as it stood before the
+reset. Counting ``pclk`` edges from the release of ``presetn``, an access that completes on
 edge 1 or 2 gets ``pslverr``, an access that completes on edge 3 or 4 sees the reset values but has
 its commands and counter reads refused, and from edge 5 on everything is accepted. On edges 3 and 4
 ``CMD_BUSY`` and ``CFG_BUSY`` read 1, because the block waits there to see both acknowledges of the
 crossing low and the datapath side of each handshake idle, which it cannot tell apart from a command
 or handoff still in flight. After a datapath
 reset alone the registers keep their values, and commands and counter reads are refused until
-``DP_READY`` sets, which is two or three ``pclk`` edges after the release of ``rst_n``. The datapath outputs of the block
+``DP_READY`` sets, which is three or four ``pclk`` edges after the release of ``rst_n`` with ``pclk``
+at 100 MHz. The datapath outputs of the block
 (configuration, key load, zeroize and error insertion) hold their reset values while ``rst_n`` is
 asserted, and the configuration keeps its reset values until the first handoff lands. The datapath
 is held meanwhile, as the specification's Resets section describes.
