@@ -1,29 +1,32 @@
 // Reset crossings of kd_mgt: what one side takes from the other stays whole across the other's reset
 module kd_mgt_rdc_sva #(
-    parameter CMD_W = 1,
-    parameter CFG_W = 1,
-    parameter TX_W  = 1,
-    parameter RD_W  = 1,
-    parameter RX_W  = 1
+    parameter CMD_W  = 1,
+    parameter CFG_W  = 1,
+    parameter TX_W   = 1,
+    parameter RD_W   = 1,
+    parameter RX_W   = 1,
+    parameter BANK_W = 1
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             pclk,
-    input logic             presetn,
-    input logic             mg_up,
-    input logic             dp_ready,
-    input logic             cmd_take,
-    input logic [CMD_W-1:0] cmd_fields,
-    input logic             cfg_take,
-    input logic [CFG_W-1:0] cfg_xfer,
-    input logic             tx_take,
-    input logic [ TX_W-1:0] tx_word,
-    input logic             rd_take,
-    input logic [ RD_W-1:0] rd_data,
-    input logic             rx_take,
-    input logic [ RX_W-1:0] rx_item,
-    input logic [      2:0] pclk_gates,
-    input logic             clk_gates
+    input logic              clk,
+    input logic              rst_n,
+    input logic              pclk,
+    input logic              presetn,
+    input logic              mg_up,
+    input logic              dp_ready,
+    input logic              cmd_take,
+    input logic [ CMD_W-1:0] cmd_fields,
+    input logic              cfg_take,
+    input logic [ CFG_W-1:0] cfg_xfer,
+    input logic              tx_take,
+    input logic [  TX_W-1:0] tx_word,
+    input logic              rd_take,
+    input logic [  RD_W-1:0] rd_data,
+    input logic              rx_take,
+    input logic [  RX_W-1:0] rx_item,
+    input logic              bank_take,
+    input logic [BANK_W-1:0] bank_data,
+    input logic [       2:0] pclk_gates,
+    input logic              clk_gates
 );
 
   // Times are noted the moment they happen, so the bookkeeping assigns at once.
@@ -120,6 +123,7 @@ module kd_mgt_rdc_sva #(
   realtime tx_fall, tx_taken, tx_moved;
   realtime rd_fall, rd_taken, rd_moved;
   realtime rx_fall, rx_taken, rx_moved;
+  realtime bank_fall, bank_taken, bank_moved;
 
   // edges checked, for the directed bench
   int unsigned cmd_edges;
@@ -127,6 +131,7 @@ module kd_mgt_rdc_sva #(
   int unsigned tx_edges;
   int unsigned rd_edges;
   int unsigned rx_edges;
+  int unsigned bank_edges;
 
   // start values, set here since a random start would overwrite initializers
   initial begin
@@ -150,11 +155,15 @@ module kd_mgt_rdc_sva #(
     rx_fall = NEVER;
     rx_taken = NEVER;
     rx_moved = NEVER;
+    bank_fall = NEVER;
+    bank_taken = NEVER;
+    bank_moved = NEVER;
     cmd_edges = 0;
     cfg_edges = 0;
     tx_edges = 0;
     rd_edges = 0;
     rx_edges = 0;
+    bank_edges = 0;
   end
 
   always @(negedge cmd_take) cmd_fall = $realtime;
@@ -162,6 +171,7 @@ module kd_mgt_rdc_sva #(
   always @(negedge tx_take) tx_fall = $realtime;
   always @(negedge rd_take) rd_fall = $realtime;
   always @(negedge rx_take) rx_fall = $realtime;
+  always @(negedge bank_take) bank_fall = $realtime;
 
   always @(posedge clk) begin
     if (armed && rst_n === 1'b1) begin
@@ -205,6 +215,13 @@ module kd_mgt_rdc_sva #(
         assert ($realtime - rx_moved >= window)
         else $error("channel item changed at %0t, before a take at %0t", rx_moved, $realtime);
       end
+      if (bank_take === 1'b1 || $realtime - bank_fall < window) begin
+        bank_taken = $realtime;
+        bank_edges++;
+        a_bank_setup :
+        assert ($realtime - bank_moved >= window)
+        else $error("counter bank changed at %0t, before a read at %0t", bank_moved, $realtime);
+      end
     end
   end
 
@@ -243,16 +260,25 @@ module kd_mgt_rdc_sva #(
     else $error("channel item changed at %0t, after a take at %0t", $realtime, rx_taken);
   end
 
+  // The whole bank, not only the row read, so that the address moving after the read is no move.
+  always @(bank_data) begin
+    bank_moved = $realtime;
+    a_bank_hold :
+    assert (!armed || presetn !== 1'b1 || $realtime - bank_taken >= window)
+    else $error("counter bank changed at %0t, after a read at %0t", $realtime, bank_taken);
+  end
+
   /* verilator lint_on BLKSEQ */
 
 endmodule
 
 bind kd_mgt kd_mgt_rdc_sva #(
-    .CMD_W(KD_OP_W + KD_INJ_W + 1 + 256 + 64 + KD_ARG_W),
-    .CFG_W(KD_XFER_W),
-    .TX_W (KD_GCC_W),
-    .RD_W (KD_TTI_RDATA_UNCORR + 1),
-    .RX_W (KD_GCC_W + 1)
+    .CMD_W (KD_OP_W + KD_INJ_W + 1 + 256 + 64 + KD_ARG_W),
+    .CFG_W (KD_XFER_W),
+    .TX_W  (KD_GCC_W),
+    .RD_W  (KD_TTI_RDATA_UNCORR + 1),
+    .RX_W  (KD_GCC_W + 1),
+    .BANK_W(KD_CNT_W * (KD_CNT_NUM + KD_LANES + KD_TCNT_NUM + 2 * KD_VAL_NUM))
 ) u_kd_mgt_rdc_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -270,6 +296,8 @@ bind kd_mgt kd_mgt_rdc_sva #(
     .rd_data   (mgt_cmd_rdata),
     .rx_take   (u_kex.rx_take),
     .rx_item   (u_kex.rx_item_q),
+    .bank_take (u_regs.access && u_regs.rd && u_regs.sel_bank && !u_regs.err),
+    .bank_data (u_cnt.bank_flat),
     .pclk_gates({u_regs.cmd_busy, u_regs.cfg_idle, u_kex.tx_idle}),
     .clk_gates (u_kex.rx_idle)
 );
