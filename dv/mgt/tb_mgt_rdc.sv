@@ -12,6 +12,18 @@ module tb_mgt_rdc;
   localparam [11:0] R_TTI_ADDR = 12'h220;
   localparam [11:0] R_KEX_CTRL = 12'h400;
 
+  // bank rows that the events below keep nonzero
+  localparam BANK_READS = 7;
+  localparam logic [11:0] R_BANK[BANK_READS] = '{
+      12'h100,  // CNT_FEC_CORR
+      12'h12C,  // CNT_TX_SMF
+      12'h19C,  // PRBS_ERR7
+      12'h310,  // CNT_TCM3_BIP
+      12'h1E0,  // TX_CTR0_LO
+      12'h1E4,  // TX_CTR0_HI
+      12'h1FC  // RX_FLOOR1_HI
+  };
+
   localparam [31:0] CMD_KEY_LOAD_SLOT1 = 32'h204;
   localparam [31:0] CMD_TTI_READ = 32'h20;
   localparam [31:0] CMD_SNAPSHOT = 32'h1;
@@ -93,6 +105,23 @@ module tb_mgt_rdc;
     gcc_tx_pop <= (clk_count % 23) == 0;
     gcc_rx_valid <= (clk_count % 40) == 0;
     if ((clk_count % 40) == 0) gcc_rx_word <= $urandom;
+  end
+
+  // counter events, so that the bank rows read below are nonzero
+  reg [ 7:0] ev_fec_corr = '0;
+  reg        ev_tx_smf = 1'b0;
+  reg [99:0] ev_prbs_err = '0;
+  reg [23:0] ev_tcm_bip = '0;
+  reg [63:0] val_tx_ctr0 = 64'h0000_0003_8000_0000;
+  reg [63:0] val_rx_floor1 = 64'h0000_0001_0000_0000;
+
+  always @(posedge clk) begin
+    ev_fec_corr <= 8'(clk_count % 3);
+    ev_tx_smf <= (clk_count % 7) == 0;
+    ev_prbs_err[35+:5] <= 5'((clk_count % 4) == 0);
+    ev_tcm_bip[8+:4] <= (clk_count % 5) == 0 ? 4'd2 : 4'd0;
+    val_tx_ctr0 <= val_tx_ctr0 + 64'd1;
+    val_rx_floor1 <= val_tx_ctr0 - 64'd40;
   end
 
   kd_mgt dut (
@@ -189,10 +218,10 @@ module tb_mgt_rdc;
       .st_tx_key_busy      (1'b0),
       .st_rx_key_busy      (1'b0),
       .st_tx_slot_in_use   (2'd0),
-      .val_tx_ctr0         (64'd0),
+      .val_tx_ctr0         (val_tx_ctr0),
       .val_tx_ctr1         (64'd0),
       .val_rx_floor0       (64'd0),
-      .val_rx_floor1       (64'd0),
+      .val_rx_floor1       (val_rx_floor1),
       .st_tcm_ltc          (6'd0),
       .st_tcm_ais          (6'd0),
       .st_tcm_lck          (6'd0),
@@ -209,7 +238,7 @@ module tb_mgt_rdc;
       .st_tti_tx_valid     (7'd0),
       .st_tti_exp_valid    (8'd0),
       .st_tti_rx_valid     (8'd0),
-      .ev_fec_corr         (8'd0),
+      .ev_fec_corr         (ev_fec_corr),
       .ev_fec_uncorr       (4'd0),
       .ev_sm_bip           (4'd0),
       .ev_sm_bei           (4'd0),
@@ -220,7 +249,7 @@ module tb_mgt_rdc;
       .ev_verd_replay      (1'b0),
       .ev_verd_nokey       (1'b0),
       .ev_verd_lost        (1'b0),
-      .ev_tx_smf           (1'b0),
+      .ev_tx_smf           (ev_tx_smf),
       .ev_tx_break         (1'b0),
       .ev_sof_err          (1'b0),
       .ev_mfas_err         (1'b0),
@@ -235,8 +264,8 @@ module tb_mgt_rdc;
       .ev_stx_ecc_uncorr   (1'b0),
       .ev_srx_ecc_corr     (1'b0),
       .ev_srx_ecc_uncorr   (1'b0),
-      .ev_prbs_err         (100'd0),
-      .ev_tcm_bip          (24'd0),
+      .ev_prbs_err         (ev_prbs_err),
+      .ev_tcm_bip          (ev_tcm_bip),
       .ev_tcm_bei          (24'd0),
       .ev_dm_done          (6'd0),
       .ev_dm_failed        (6'd0),
@@ -402,7 +431,61 @@ module tb_mgt_rdc;
     wr(R_LOAD_CTR_HI, staged_ctr[63:32]);
   endtask
 
-  task automatic round(input int kind);
+  task automatic snapshot();
+    logic [31:0] status;
+    bit err;
+    apb(1'b1, R_CMD, CMD_SNAPSHOT, status, err);
+    check(!err, "snapshot refused");
+    for (int i = 0; i < 50; i++) begin
+      apb(1'b0, R_STATUS, 32'd0, status, err);
+      if (!err && !status[ST_CMD_BUSY]) return;
+    end
+    check(0, "snapshot still busy");
+  endtask
+
+  int bank_reads = 0;
+
+  // A bank read completing d ns off one reset alone. DP_READY clears only on the second or third
+  // pclk edge after rst_n asserts, so the read is accepted on both sides of a datapath reset and
+  // must return the row as it stood. A management reset before the edge refuses it.
+  task automatic bank_read_at_reset(input bit dp_reset, input int step);
+    string what = dp_reset ? "counter read, datapath reset" : "counter read, management reset";
+    logic [11:0] addr = R_BANK[step%BANK_READS];
+    real d = CLK_PERIOD / 10.0 * (-0.9 + 1.8 * step / (ROUNDS - 1));
+    logic [31:0] expected;
+    logic [31:0] data;
+    bit err;
+
+    snapshot();
+    apb(1'b0, addr, 32'd0, expected, err);
+    check(!err && expected != 0, $sformatf(
+          "row %03x reads %08x (error %0d) before the reset", addr, expected, err));
+
+    fork
+      apb(1'b0, addr, 32'd0, data, err);
+      begin
+        @(posedge pclk);
+        #(PCLK_PERIOD + d);
+        if (dp_reset) rst_n_ext = 1'b0;
+        else presetn_ext = 1'b0;
+        hits[what]++;
+      end
+    join
+
+    check(err == (!dp_reset && d < 0.0), $sformatf(
+          "%s %0.3f ns off the read of row %03x: error %0d", what, d, addr, err));
+    if (!err) begin
+      bank_reads++;
+      check(data == expected, $sformatf(
+            "%s %0.3f ns off the read of row %03x: %08x, was %08x", what, d, addr, data, expected));
+    end
+
+    repeat (5) @(posedge pclk);
+    rst_n_ext   = 1'b1;
+    presetn_ext = 1'b1;
+  endtask
+
+  task automatic round(input int kind, input int step);
     bit found;
     real d = offset();
     wait_ready();
@@ -455,6 +538,8 @@ module tb_mgt_rdc;
         repeat (5) @(posedge pclk);
         presetn_ext = 1'b1;
       end
+      7: bank_read_at_reset(1'b1, step);
+      8: bank_read_at_reset(1'b0, step);
       default: begin
         // a command accepted on the pclk edge next to a datapath reset
         fork
@@ -479,18 +564,21 @@ module tb_mgt_rdc;
     rst_n_ext   = 1'b1;
     presetn_ext = 1'b1;
     for (int r = 0; r < ROUNDS; r++) begin
-      for (int kind = 0; kind < 7; kind++) round(kind);
+      for (int kind = 0; kind < 9; kind++) round(kind, r);
     end
     wait_ready();
 
     foreach (hits[what]) $display("%s: %0d resets next to a take", what, hits[what]);
-    check(hits.size() == 7, "a kind of take was never reached");
+    check(hits.size() == 9, "a kind of take was never reached");
     foreach (hits[what]) check(hits[what] == ROUNDS, $sformatf("%s reached %0d times", what, hits[what]));
     $display("commands dropped at the confirm edge %0d", drops);
-    $display("key loads %0d, checker edges: command %0d, configuration %0d, channel word %0d, read %0d, item %0d",
+    $display("key loads %0d, checker edges: command %0d, configuration %0d, channel word %0d, read %0d, item %0d, bank %0d",
              loads, dut.u_kd_mgt_rdc_sva.cmd_edges, dut.u_kd_mgt_rdc_sva.cfg_edges,
              dut.u_kd_mgt_rdc_sva.tx_edges, dut.u_kd_mgt_rdc_sva.rd_edges,
-             dut.u_kd_mgt_rdc_sva.rx_edges);
+             dut.u_kd_mgt_rdc_sva.rx_edges, dut.u_kd_mgt_rdc_sva.bank_edges);
+    $display("counter reads accepted next to a reset %0d", bank_reads);
+    check(bank_reads > 0 && dut.u_kd_mgt_rdc_sva.bank_edges >= bank_reads,
+          "the bank checker saw fewer edges than reads");
     if (errors == 0) $display("KD-PASS tb_mgt_rdc");
     else $display("KD-FAIL tb_mgt_rdc: %0d errors", errors);
     $finish;
