@@ -69,6 +69,7 @@ module tb_mgt;
   localparam AL_VERD_LOST = 18;
 
   // clocks with unrelated phase
+  localparam real PCLK_PERIOD = 10.0;
   reg clk = 1'b0;
   reg pclk = 1'b0;
   always #1.1765 clk = ~clk;
@@ -76,7 +77,7 @@ module tb_mgt;
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     #(0.1 + 0.37 * (seed % 27));
-    forever #5 pclk = ~pclk;
+    forever #(PCLK_PERIOD / 2) pclk = ~pclk;
   end
 
   // resets released inside the block as the top does it
@@ -2040,8 +2041,8 @@ module tb_mgt;
     endtask
 
     // The datapath hold after a datapath reset, alone or with a management reset that ends later.
-    // The first access starts right after the release, or one pclk cycle later so that it completes
-    // on the edge after DP_READY sets, while the datapath is still held.
+    // The first access starts right after the release, or two pclk cycles later so that it
+    // completes on the edge after DP_READY sets, while the datapath is still held.
     task test_dp_hold(input bit with_mg_reset, input bit late_access);
       int clk_cycles = 0;
       int pclk_edges = 0;
@@ -2050,6 +2051,9 @@ module tb_mgt;
       bit released = 0;
       logic [31:0] d;
       bit err;
+      realtime edge0;
+      int last_clear = 0;
+      int first_set = 1000;
 
       // a set that differs from the reset values in every field the top-level test uses
       alarm_quiet = 1;
@@ -2070,8 +2074,9 @@ module tb_mgt;
       repeat (6) @(posedge pclk);
       model_dp_reset();
       check_cfg("during the held reset");
-      // A release early in the pclk cycle puts DP_READY on edge 2 and the end of the hold after edge 4.
+      // A release early in the pclk cycle puts DP_READY on edge 3 and the end of the hold after edge 5.
       @(posedge pclk);
+      edge0 = $realtime;
       #(late_access ? 0.05 : 0.1 * $urandom_range(1, 99));
       rst_n_ext = 1'b1;
       if (with_mg_reset) begin
@@ -2111,13 +2116,14 @@ module tb_mgt;
         // APB side: every access that completes while the datapath is held sees CFG_BUSY
         begin
           if (late_access) begin
-            @(posedge pclk);
+            repeat (2) @(posedge pclk);
             apb(1'b1, R_CMD, CMD_SNAPSHOT, 4'hF, d, err);
-            check(dp_hold === 1'b1, "the access on pclk edge 3 completed after the hold");
+            check(dp_hold === 1'b1, "the access on pclk edge 4 completed after the hold");
             check(!err, "command refused on the edge after DP_READY set");
             held_accesses++;
           end
           while (dp_hold) begin
+            int completed_on;
             rd(R_STATUS, d, err);
             if (!dp_hold) break;
             held_accesses++;
@@ -2127,6 +2133,10 @@ module tb_mgt;
               check(!err && d[ST_CFG_BUSY], $sformatf("STATUS %08x during the hold", d));
               check(d == status_expected(d[ST_CMD_BUSY], 1, d[ST_DP_READY]), $sformatf(
                     "STATUS %08x during the hold", d));
+              // the read returns 0.1 ns after the edge it completed on
+              completed_on = $rtoi(($realtime - edge0) / PCLK_PERIOD);
+              if (d[ST_DP_READY]) first_set = completed_on < first_set ? completed_on : first_set;
+              else last_clear = completed_on > last_clear ? completed_on : last_clear;
             end
           end
         end
@@ -2147,8 +2157,17 @@ module tb_mgt;
       if (with_mg_reset)
         check(edges_held == 6, $sformatf("hold ended after pclk edge %0d of presetn", edges_held));
       else
-        check(edges_held == 4 || edges_held == 5, $sformatf(
+        check(edges_held == 5 || edges_held == 6, $sformatf(
               "hold ended after pclk edge %0d of rst_n", edges_held));
+      if (late_access)
+        check(edges_held == 5, $sformatf(
+              "late access on pclk edge 4, but the hold ended after edge %0d", edges_held));
+
+      // STATUS shows DP_READY set from the edge two before the end of the hold
+      if (!with_mg_reset)
+        check(last_clear <= edges_held - 2 && first_set > edges_held - 2, $sformatf(
+              "DP_READY clear on pclk edge %0d and set on edge %0d, hold ended after edge %0d",
+              last_clear, first_set, edges_held));
       check(held_accesses > 0, "no access completed during the hold");
       wait_idle("after the hold");
       check_cfg("after the hold");
