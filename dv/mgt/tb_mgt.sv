@@ -990,6 +990,21 @@ module tb_mgt;
   longint unsigned zero_base[ALL_COUNTERS];
   longint unsigned base1[ALL_COUNTERS];
 
+  // the bank as 32-bit words: the counters in row order, then the 64-bit values low word first
+  localparam BANK_WORDS = ALL_COUNTERS + 8;
+
+  function automatic logic [11:0] bank_addr(input int w);
+    if (w < COUNTERS) return R_CNT0 + 12'(4 * w);
+    if (w < TCM_FIRST) return R_PRBS0 + 12'(4 * (w - COUNTERS));
+    if (w < ALL_COUNTERS) return R_TCM_CNT0 + 12'(4 * (w - TCM_FIRST));
+    return R_VAL0 + 12'(4 * (w - ALL_COUNTERS));
+  endfunction
+
+  function automatic logic [31:0] bank_word(input int w);
+    if (w < ALL_COUNTERS) return bank[w];
+    return bank_val[(w-ALL_COUNTERS)/2][32*((w-ALL_COUNTERS)%2)+:32];
+  endfunction
+
   // shortest and longest hold after rst_n alone
   int hold_min = 1000;
   int hold_max = 0;
@@ -1952,6 +1967,117 @@ module tb_mgt;
       m_alarm = 0;
     endtask
 
+    // Counter reads across a datapath reset alone. The bank keeps its rows until pclk refuses its
+    // reads, so a read served before DP_READY clears returns the bank from before the reset, never
+    // zero or a mix. Once DP_READY sets again the bank reads zero until the next snapshot.
+    task test_bank_dp_reset();
+      real lead[8] = '{0.02, 0.35, 4.1, 9.97, 10.03, 16.4, 0.0, 0.0};
+      bit quiet = alarm_quiet;
+      int outcomes[3] = '{0, 0, 0};
+      alarm_quiet = 1;
+      lead[6] = 0.01 * $urandom_range(1, 999);
+      lead[7] = 10.0 + 0.01 * $urandom_range(1, 999);
+
+      for (int pass = 0; pass < 8; pass++) begin
+        int row;
+        logic [31:0] kept[BANK_WORDS];
+        int rows[$];
+        realtime edge0, asserted_at, released_at;
+        bit released = 0;
+        int phase = 0;
+        int zero_reads = 0;
+        int kept_reads = 0;
+
+        // a bank with nonzero rows, while the counters run on
+        traffic = 1;
+        repeat (60) @(posedge clk);
+        snapshot(CMD_SNAPSHOT, zero_base, row, "snapshot before the datapath reset");
+        for (int w = 0; w < BANK_WORDS; w++) begin
+          kept[w] = bank_word(w);
+          if (kept[w] != 0) rows.push_back(w);
+        end
+        check(rows.size() >= BANK_WORDS / 2, $sformatf(
+              "only %0d nonzero words in the bank before the datapath reset", rows.size()));
+        rows.shuffle();
+
+        // The first read completes on pclk edge 2, lead[pass] after the assertion. A lead under
+        // one pclk cycle puts that read on the first edge of the reset, a longer one on the second.
+        @(posedge pclk);
+        edge0 = $realtime;
+        fork
+          begin
+            #(20.0 - lead[pass]);
+            rst_n_ext   = 1'b0;
+            asserted_at = $realtime;
+            repeat (6) @(posedge pclk);
+            #(0.1 * $urandom_range(1, 99));
+            rst_n_ext   = 1'b1;
+            released_at = $realtime;
+            released    = 1;
+          end
+          for (int n = 0; zero_reads < 2; n++) begin
+            int w = rows[n%rows.size()];
+            logic [31:0] d;
+            bit err;
+            realtime done_at;
+            int after_assert, after_release;
+            int seen;
+            string what;
+            rd(bank_addr(w), d, err);
+
+            // the read returns 0.1 ns after the edge it completed on
+            done_at = $realtime - 0.1;
+            after_assert = $rtoi($ceil((done_at - asserted_at) / PCLK_PERIOD));
+            after_release = released && done_at > released_at ?
+                $rtoi($ceil((done_at - released_at) / PCLK_PERIOD)) : 0;
+            what = $sformatf(
+                "pass %0d: bank read %03x on pclk edge %0d of the %s gave %08x err %0d", pass,
+                bank_addr(w), after_release ? after_release : after_assert,
+                after_release ? "release" : "reset", d, err);
+
+            // 0 the bank before the reset, 1 refused, 2 the cleared bank
+            seen = !err && d == kept[w] ? 0 : err && d == 0 ? 1 : !err && d == 0 ? 2 : -1;
+            if (seen == 0) kept_reads++;
+            if (seen == 2) zero_reads++;
+            if (seen >= 0) outcomes[seen]++;
+            check(seen >= 0, $sformatf(
+                  "%s, neither %08x from before the reset nor zero", what, kept[w]));
+            check(seen < 0 || seen >= phase, $sformatf("%s after a read in a later state", what));
+            if (seen > phase) phase = seen;
+
+            // DP_READY clears on edge 2 or 3 of the reset and sets on edge 3 or 4 of the release
+            if (after_release == 0) begin
+              if (after_assert <= 2)
+                check(seen == 0, $sformatf("%s, expected %08x", what, kept[w]));
+              else if (after_assert >= 4) check(seen == 1, $sformatf("%s, expected pslverr", what));
+            end else if (after_release <= 3) begin
+              check(seen == 1, $sformatf("%s, expected pslverr", what));
+            end else if (after_release >= 5) begin
+              check(seen == 2, $sformatf("%s, expected zero", what));
+            end
+            check(n < 40, $sformatf("pass %0d: bank never read zero after the release", pass));
+            if (n >= 40) zero_reads = 2;
+          end
+        join
+        check(kept_reads > 0, $sformatf("pass %0d: no bank read served in the reset", pass));
+
+        // every word of the bank reads zero until the next snapshot
+        model_dp_reset();
+        wait_idle("datapath reset under bank reads");
+        model_handoff();
+        check_cfg("after the datapath reset under bank reads");
+        read_bank();
+        for (int w = 0; w < BANK_WORDS; w++)
+          check(bank_word(w) == 0, $sformatf(
+                "pass %0d: bank word %03x reads %08x after the datapath reset", pass, bank_addr(w),
+                bank_word(w)));
+      end
+      $display("bank reads across datapath resets: %0d kept, %0d refused, %0d zero", outcomes[0],
+               outcomes[1], outcomes[2]);
+      traffic = 0;
+      alarm_quiet = quiet;
+    endtask
+
     task test_mg_reset();
       int row;
       longint unsigned base[ALL_COUNTERS];
@@ -2555,6 +2681,7 @@ module tb_mgt;
     test_saturation();
     sequences.test_alarms();
     sequences.test_dp_reset();
+    sequences.test_bank_dp_reset();
     sequences.test_mg_reset();
     sequences.test_mg_reset_in_flight();
     sequences.test_dp_reset_in_flight();
