@@ -1813,7 +1813,7 @@ its commands and counter reads refused, and from edge 5 on everything is accepte
 crossing low and the datapath side of each handshake idle, which it cannot tell apart from a command
 or handoff still in flight. After a datapath
 reset alone the registers keep their values, and commands and counter reads are refused until
-``DP_READY`` sets, which is three or four ``pclk`` edges after the release of ``rst_n`` with ``pclk``
+``DP_READY`` sets, which is two to four ``pclk`` edges after the release of ``rst_n`` with ``pclk``
 at 100 MHz. The datapath outputs of the block
 (configuration, key load, zeroize and error insertion) hold their reset values while ``rst_n`` is
 asserted, and the configuration keeps its reset values until the first handoff lands. The datapath
