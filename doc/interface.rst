@@ -412,7 +412,7 @@ in a break), never in clear.
 
 - Each key slot has its own running counter, set when a key is loaded into the slot with its starting
   value. The header for SMF n+1, sent in frames 14 and 15 of SMF n, names the active slot and takes that
-  slot's next counter. A counter value is used once under a key, even when its SMF later breaks.
+  slot's next counter at word 0 of frame 14. A counter value is used once under a key, even when its SMF later breaks.
 - SMF n+1 is encrypted only when its header was sent naming a slot that was ready and the slot is still
   ready at its start. Every other SMF carries ODU-LCK (payload and ODU overhead 55, PM STAT 101) and no
   payload byte ever leaves in clear.
@@ -422,8 +422,8 @@ in a break), never in clear.
   a slot withdraws a header already sent for it, so that SMF carries ODU-LCK, and words in flight under
   that slot leave as ODU-LCK. Zeroize clears both slots at once. Every word already inside the transmit
   pipeline then leaves as ODU-LCK, and no keystream or tag computed with cleared keys leaves the block.
-  Zeroize also drops a tag that is due or partly sent in frames 0 and 1, so its remaining bytes go
-  out as zero.
+  Zeroize also drops a tag that is due or partly sent in frames 0 and 1, and a header that has taken
+  its counter, so the remaining bytes of either go out as zero and that counter stays used.
 - The transmit active slot reported in the status is the slot named by the latest header.
 
 Breaks
@@ -630,8 +630,8 @@ latest frame received, and SM BDI is set during LOF, LOM or loss of lane alignme
 when ``SM_TTI_CTRL.TIM_ACT`` is set. The receiver checks
 SM BIP-8 on the ciphertext and PM BIP-8 on the plaintext, both with the same frame offset of two, and
 reports far-end BEI (values 9 to 15 count as zero) and BDI. PM STAT values 111 (ODU-AIS), 101 (LCK) and
-110 (OCI) are declared when seen in three consecutive frames. BIP-8 and BEI counts pause across a
-flywheel realignment. The PM counts also pause while ODU-AIS, LCK or OCI is declared, but the SM counts
+110 (OCI) are declared when seen in three consecutive frames. BIP-8 counts pause across a flywheel
+realignment, BEI counts do not. The PM counts also pause while ODU-AIS, LCK or OCI is declared, but the SM counts
 do not. The first two frames after reset carry SM BIP-8 00.
 
 The client receives ODU-AIS (all ones in the ODU overhead rows 2-4, columns 1-14, and in columns
