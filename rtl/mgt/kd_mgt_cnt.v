@@ -165,15 +165,20 @@ module kd_mgt_cnt (
     end
   end
 
-  // clear after a datapath reset
-  reg  bank_ready_q;
-  wire wipe = !bank_ready_q && !dp_ready_c;
+  // Clear after a datapath reset. The wipe is a flop, because a gate of two flops that rst_n clears
+  // at slightly different times could pulse and reach the bank on a clk edge as the reset asserts.
+  reg bank_ready_q;
+  reg wipe_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_ready_q <= 1'b0;
-    end else if (wipe) begin
-      bank_ready_q <= 1'b1;
+      wipe_q       <= 1'b0;
+    end else begin
+      wipe_q <= !bank_ready_q && !dp_ready_c && !wipe_q;
+      if (wipe_q) begin
+        bank_ready_q <= 1'b1;
+      end
     end
   end
 
@@ -201,7 +206,7 @@ module kd_mgt_cnt (
       end
 
       always @(posedge clk) begin
-        if (wipe) begin
+        if (wipe_q) begin
           bank_q <= {KD_CNT_W{1'b0}};
         end else if (take) begin
           bank_q <= count_q;
@@ -216,7 +221,7 @@ module kd_mgt_cnt (
   reg [64*KD_VAL_NUM-1:0] val_bank_q;
 
   always @(posedge clk) begin
-    if (wipe) begin
+    if (wipe_q) begin
       val_bank_q <= {64 * KD_VAL_NUM{1'b0}};
     end else if (take) begin
       val_bank_q <= {val_rx_floor1, val_rx_floor0, val_tx_ctr1, val_tx_ctr0};
