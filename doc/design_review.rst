@@ -223,7 +223,7 @@ run that covers it.
        ``pclk`` cycles, until the configuration was handed over again
      - Medium
      - The datapath is held as in reset, inputs ignored and no ``valid`` out, until the first
-       configuration after the reset has landed in ``clk`` (17 to 22 ``clk`` cycles)
+       configuration after the reset has landed in ``clk`` (22 to 26 ``clk`` cycles)
      - ``test-mgt``, ``test-tb-dreset``, ``test-tb-dreset-config``
    * - C-3
      - While all lanes rode a cut on the flywheel, words of provisional lanes left the lane receiver

@@ -2018,7 +2018,7 @@ has been handed over again. During the hold both outputs keep ``valid`` low and 
 ignored. The handoff is taken on the ``pclk`` edge after ``DP_READY`` sets, offered to the datapath
 on the next ``pclk`` edge and lands on the third ``clk`` edge after that. The first words taken in the
 cycle it lands already run on the handed-over set. Counting ``pclk`` edges from the release of
-``rst_n``, ``DP_READY`` sets on edge 2, 3 or 4 and the hold ends before edge 5, 6 or 7. ``make test-mgt`` measured holds of 21 to 25 ``clk`` cycles from the release
+``rst_n``, ``DP_READY`` sets on edge 3 or 4 and the hold ends before edge 6 or 7. ``make test-mgt`` measured holds of 22 to 26 ``clk`` cycles from the release
 of ``rst_n``. Everything this specification counts from reset (the first client ``sof``, frame 0 on
 the line, the first frames of the defect and BIP rules) counts from the end of the hold.
 

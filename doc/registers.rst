@@ -1802,7 +1802,7 @@ reset of one domain alone does.
 The block takes each reset release on the second edge of that domain's clock. Each side sees the
 other side's reset only through a synchronizer in its own clock, so ``DP_READY`` clears on the second
 or third ``pclk`` edge after ``rst_n`` asserts. The datapath clears the snapshot bank only once it
-has seen ``DP_READY`` clear, on the third ``clk`` edge after it takes the release of ``rst_n``, and
+has seen ``DP_READY`` clear, on the fourth ``clk`` edge after it takes the release of ``rst_n``, and
 ``DP_READY`` sets on the second or third ``pclk`` edge after that, or on the second ``pclk`` edge
 after the block takes the release of ``presetn`` if that is later. A command accepted in the cycles before ``DP_READY``
 clears is aborted with the reset, and a counter read there returns the bank as it stood before the
@@ -1813,7 +1813,7 @@ its commands and counter reads refused, and from edge 5 on everything is accepte
 crossing low and the datapath side of each handshake idle, which it cannot tell apart from a command
 or handoff still in flight. After a datapath
 reset alone the registers keep their values, and commands and counter reads are refused until
-``DP_READY`` sets, which is two to four ``pclk`` edges after the release of ``rst_n`` with ``pclk``
+``DP_READY`` sets, which is three or four ``pclk`` edges after the release of ``rst_n`` with ``pclk``
 at 100 MHz. The datapath outputs of the block
 (configuration, key load, zeroize and error insertion) hold their reset values while ``rst_n`` is
 asserted, and the configuration keeps its reset values until the first handoff lands. The datapath

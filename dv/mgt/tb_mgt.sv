@@ -2045,12 +2045,12 @@ module tb_mgt;
             check(seen < 0 || seen >= phase, $sformatf("%s after a read in a later state", what));
             if (seen > phase) phase = seen;
 
-            // DP_READY clears on edge 2 or 3 of the reset and sets on edge 2, 3 or 4 of the release
+            // DP_READY clears on edge 2 or 3 of the reset and sets on edge 3 or 4 of the release
             if (after_release == 0) begin
               if (after_assert <= 2)
                 check(seen == 0, $sformatf("%s, expected %08x", what, kept[w]));
               else if (after_assert >= 4) check(seen == 1, $sformatf("%s, expected pslverr", what));
-            end else if (after_release <= 2) begin
+            end else if (after_release <= 3) begin
               check(seen == 1, $sformatf("%s, expected pslverr", what));
             end else if (after_release >= 5) begin
               check(seen == 2, $sformatf("%s, expected zero", what));
@@ -2283,7 +2283,7 @@ module tb_mgt;
       if (with_mg_reset)
         check(edges_held == 6, $sformatf("hold ended after pclk edge %0d of presetn", edges_held));
       else
-        check(edges_held >= 4 && edges_held <= 6, $sformatf(
+        check(edges_held == 5 || edges_held == 6, $sformatf(
               "hold ended after pclk edge %0d of rst_n", edges_held));
       if (late_access)
         check(edges_held == 5, $sformatf(
