@@ -393,6 +393,28 @@ run that covers it.
        restart
      - ``test-tti-restart``, ``test-tti-close`` (a close start without a restart is refused),
        ``test-tb-tti-reset``
+   * - C-24
+     - A counter read was served straight from the snapshot bank's flops in ``clk``, which ``rst_n``
+       cleared at once, while ``pclk`` refused bank reads only once ``DP_READY`` had cleared two or
+       three edges later. A read that completed as ``rst_n`` asserted could return a mix of the old
+       count and zero with ``pslverr`` low
+     - Medium
+     - The bank has no reset. After a datapath reset it is cleared once ``DP_READY`` is seen low in
+       ``clk``, and ``DP_READY`` follows the bank's ready flag, so it sets only after the clear.
+       ``kd_mgt_cnt_sva`` asserts that the bank moves only on a clear or a snapshot and is cleared
+       only while ``DP_READY`` is seen low, and ``kd_mgt_rdc_sva`` that it holds still around every
+       ``pclk`` edge that accepts a bank read
+     - ``test-mgt-rdc`` (either reset alone placed next to the edge of a bank read), ``test-mgt``
+       (counter reads across a datapath reset alone, and the hold after it)
+   * - C-25
+     - In the first form of that fix the clear was a gate of two flops that ``rst_n`` clears. Just
+       after ``DP_READY`` sets following a management reset alone the ``clk`` copy of ``DP_READY`` is
+       still low, so if the two flops clear a little apart as ``rst_n`` asserts, the gate pulses and a
+       ``clk`` edge in the pulse clears part of a bank that ``pclk`` may be reading
+     - Low
+     - The clear is a flop, which ``rst_n`` holds low. This delays ``DP_READY`` by one ``clk`` cycle
+     - None in CI. Zero-delay simulation clears both flops at once, so the pulse was shown only with
+       the reset of one flop delayed in a copy of the unit
 
 Key-exchange channel
 --------------------
