@@ -1,0 +1,51 @@
+// kd_mgt_cnt checks
+module kd_mgt_cnt_sva #(
+    parameter int BANK_W = 32
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              dp_ready_c,
+    input logic              bank_ready,
+    input logic              wipe,
+    input logic              take,
+    input logic [BANK_W-1:0] bank_flat
+);
+
+  // disable iff reads the reset through this wire, so lint sees no synchronous use of it
+  wire dp_reset = !rst_n;
+
+  // The bank is read from pclk with no handshake, so these hold through rst_n as well.
+  a_bank_still :
+  assert property (@(posedge clk) !wipe && !take |=> $stable(bank_flat))
+  else $error("snapshot bank changed without a wipe or a take");
+
+  a_wipe_refused :
+  assert property (@(posedge clk) wipe |-> !dp_ready_c && !bank_ready)
+  else $error("bank wiped while pclk could read it, or twice after one reset");
+
+  a_wipe_clears :
+  assert property (@(posedge clk) wipe |=> bank_flat == '0)
+  else $error("bank not zero after a wipe");
+
+  // ready flag
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (dp_reset) bank_ready |=> bank_ready)
+  else $error("bank ready fell without a datapath reset");
+
+  a_ready_sets :
+  assert property (@(posedge clk) disable iff (dp_reset) !dp_ready_c |=> bank_ready)
+  else $error("bank ready not set on the edge after DP_READY was seen low");
+
+endmodule
+
+bind kd_mgt_cnt kd_mgt_cnt_sva #(
+    .BANK_W(KD_CNT_W * BANK_ROWS)
+) u_kd_mgt_cnt_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .dp_ready_c(dp_ready_c),
+    .bank_ready(bank_ready),
+    .wipe      (wipe),
+    .take      (take),
+    .bank_flat (bank_flat)
+);
