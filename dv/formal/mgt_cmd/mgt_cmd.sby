@@ -11,7 +11,7 @@ resets: mode prove
 short_reset: mode prove
 short_reset_loss: mode prove
 cover: mode cover
-cover: depth 80
+cover: depth 90
 multiclock on
 
 [engines]
