@@ -882,9 +882,14 @@ module tb_mgt;
         kex_rx_gaps += kex_line_rx_gap;
         if (gcc_rx_check) begin
           automatic bit found = 0;
+          automatic bit exact = 0;
+          // An item left over from before a reset may carry a gap too, so an exact match anywhere
+          // in the list goes ahead of the first gap.
+          foreach (gcc_rx_sent[i]) exact |= gcc_rx_sent[i].word == {kex_line_rx_gap, kex_line_rx_word};
           while (gcc_rx_sent.size() != 0 && !found) begin
             automatic kex_item_t e = gcc_rx_sent.pop_front();
-            if (e.word == {kex_line_rx_gap, kex_line_rx_word} || (e.word[32] && kex_line_rx_gap)) begin
+            if (e.word == {kex_line_rx_gap, kex_line_rx_word} ||
+                (!exact && e.word[32] && kex_line_rx_gap)) begin
               automatic real lat = $realtime - e.at;
               found = 1;
               if (lat < kex_rx_lat_min) kex_rx_lat_min = lat;
