@@ -33,8 +33,8 @@ module kd_mgt_cnt_sva #(
   else $error("bank ready fell without a datapath reset");
 
   a_ready_sets :
-  assert property (@(posedge clk) disable iff (dp_reset) !dp_ready_c |=> bank_ready)
-  else $error("bank ready not set on the edge after DP_READY was seen low");
+  assert property (@(posedge clk) disable iff (dp_reset) !dp_ready_c |=> ##1 bank_ready)
+  else $error("bank ready not set two edges after DP_READY was seen low");
 
 endmodule
 
@@ -45,7 +45,7 @@ bind kd_mgt_cnt kd_mgt_cnt_sva #(
     .rst_n     (rst_n),
     .dp_ready_c(dp_ready_c),
     .bank_ready(bank_ready),
-    .wipe      (wipe),
+    .wipe      (wipe_q),
     .take      (take),
     .bank_flat (bank_flat)
 );
