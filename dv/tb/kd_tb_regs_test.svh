@@ -2097,7 +2097,9 @@
     };
     release_with_probes(1, 0, 2, probes, rdata, refused);
     expect_probe("datapath reset", 2, probes[0], rdata[0], refused[0], 1, '1, 0);
-    expect_probe("datapath reset", 4, probes[1], rdata[1], refused[1], 0, '1, 0);
+    // DP_READY sets on edge 3 or 4, so the read on edge 4 may still be refused. It reads zero
+    // either way, because a refused read returns zero and the bank has been cleared.
+    expect_probe("datapath reset", 4, probes[1], rdata[1], refused[1], refused[1], '1, 0);
     expect_probe("datapath reset", 6, probes[2], rdata[2], refused[2], 0, 0, 0);
     await_idle(1, "the snapshot after the datapath reset");
     get_status(1, status);
