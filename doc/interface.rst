@@ -412,7 +412,8 @@ in a break), never in clear.
 
 - Each key slot has its own running counter, set when a key is loaded into the slot with its starting
   value. The header for SMF n+1, sent in frames 14 and 15 of SMF n, names the active slot and takes that
-  slot's next counter at word 0 of frame 14. A counter value is used once under a key, even when its SMF later breaks.
+  slot's next counter at word 0 of frame 14. A counter value is used once under a key, even when its
+  SMF later breaks.
 - SMF n+1 is encrypted only when its header was sent naming a slot that was ready and the slot is still
   ready at its start. Every other SMF carries ODU-LCK (payload and ODU overhead 55, PM STAT 101) and no
   payload byte ever leaves in clear.
@@ -631,8 +632,8 @@ when ``SM_TTI_CTRL.TIM_ACT`` is set. The receiver checks
 SM BIP-8 on the ciphertext and PM BIP-8 on the plaintext, both with the same frame offset of two, and
 reports far-end BEI (values 9 to 15 count as zero) and BDI. PM STAT values 111 (ODU-AIS), 101 (LCK) and
 110 (OCI) are declared when seen in three consecutive frames. BIP-8 counts pause across a flywheel
-realignment, BEI counts do not. The PM counts also pause while ODU-AIS, LCK or OCI is declared, but the SM counts
-do not. The first two frames after reset carry SM BIP-8 00.
+realignment, BEI counts do not. The PM counts also pause while ODU-AIS, LCK or OCI is declared, but
+the SM counts do not. The first two frames after reset carry SM BIP-8 00.
 
 The client receives ODU-AIS (all ones in the ODU overhead rows 2-4, columns 1-14, and in columns
 15-3824 of every row) while the receiver is not in frame, not in multiframe or without lane alignment,
@@ -2018,8 +2019,8 @@ has been handed over again. During the hold both outputs keep ``valid`` low and 
 ignored. The handoff is taken on the ``pclk`` edge after ``DP_READY`` sets, offered to the datapath
 on the next ``pclk`` edge and lands on the third ``clk`` edge after that. The first words taken in the
 cycle it lands already run on the handed-over set. Counting ``pclk`` edges from the release of
-``rst_n``, ``DP_READY`` sets on edge 3 or 4 and the hold ends before edge 6 or 7. ``make test-mgt`` measured holds of 22 to 26 ``clk`` cycles from the release
-of ``rst_n``. Everything this specification counts from reset (the first client ``sof``, frame 0 on
+``rst_n``, ``DP_READY`` sets on edge 3 or 4 and the hold ends before edge 6 or 7. ``make test-mgt``
+measured holds of 22 to 26 ``clk`` cycles from the release of ``rst_n``. Everything this specification counts from reset (the first client ``sof``, frame 0 on
 the line, the first frames of the defect and BIP rules) counts from the end of the hold.
 
 An APB access that completes during the hold sees the registers as software wrote them and

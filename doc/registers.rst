@@ -1804,9 +1804,9 @@ other side's reset only through a synchronizer in its own clock, so ``DP_READY``
 or third ``pclk`` edge after ``rst_n`` asserts. The datapath clears the snapshot bank only once it
 has seen ``DP_READY`` clear, on the fourth ``clk`` edge after it takes the release of ``rst_n``, and
 ``DP_READY`` sets on the second or third ``pclk`` edge after that, or on the second ``pclk`` edge
-after the block takes the release of ``presetn`` if that is later. A command accepted in the cycles before ``DP_READY``
-clears is aborted with the reset, and a counter read there returns the bank as it stood before the
-reset. Counting ``pclk`` edges from the release of ``presetn``, an access that completes on
+after the block takes the release of ``presetn`` if that is later. A command accepted in the cycles
+before ``DP_READY`` clears is aborted with the reset, and a counter read there returns the bank as it
+stood before the reset. Counting ``pclk`` edges from the release of ``presetn``, an access that completes on
 edge 1 or 2 gets ``pslverr``, an access that completes on edge 3 or 4 sees the reset values but has
 its commands and counter reads refused, and from edge 5 on everything is accepted. On edges 3 and 4
 ``CMD_BUSY`` and ``CFG_BUSY`` read 1, because the block waits there to see both acknowledges of the
