@@ -14,26 +14,35 @@ module kd_mgt_cnt_sva #(
   // disable iff reads the reset through this wire, so lint sees no synchronous use of it
   wire dp_reset = !rst_n;
 
+  // A run may start every register from a random value, and a reset that starts low has no edge, so
+  // the checks wait until a clk edge has seen the reset asserted.
+  bit  reset_seen;
+  wire unarmed = !reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   // The bank is read from pclk with no handshake, so these hold through rst_n as well.
   a_bank_still :
-  assert property (@(posedge clk) !wipe && !take |=> $stable(bank_flat))
+  assert property (@(posedge clk) disable iff (unarmed) !wipe && !take |=> $stable(bank_flat))
   else $error("snapshot bank changed without a wipe or a take");
 
   a_wipe_refused :
-  assert property (@(posedge clk) wipe |-> !dp_ready_c && !bank_ready)
+  assert property (@(posedge clk) disable iff (unarmed) wipe |-> !dp_ready_c && !bank_ready)
   else $error("bank wiped while pclk could read it, or twice after one reset");
 
   a_wipe_clears :
-  assert property (@(posedge clk) wipe |=> bank_flat == '0)
+  assert property (@(posedge clk) disable iff (unarmed) wipe |=> bank_flat == '0)
   else $error("bank not zero after a wipe");
 
   // ready flag
   a_ready_held :
-  assert property (@(posedge clk) disable iff (dp_reset) bank_ready |=> bank_ready)
+  assert property (@(posedge clk) disable iff (dp_reset || unarmed) bank_ready |=> bank_ready)
   else $error("bank ready fell without a datapath reset");
 
   a_ready_sets :
-  assert property (@(posedge clk) disable iff (dp_reset) !dp_ready_c |=> ##1 bank_ready)
+  assert property (@(posedge clk) disable iff (dp_reset || unarmed) !dp_ready_c |=> ##1 bank_ready)
   else $error("bank ready not set two edges after DP_READY was seen low");
 
 endmodule
