@@ -15,13 +15,21 @@ module kd_mgt_cnt_sva #(
   wire dp_reset = !rst_n;
 
   // A run may start every register from a random value, and a reset that starts low has no edge, so
-  // the checks wait until a clk edge has seen the reset asserted.
+  // the checks start on the edge after one that saw the reset asserted. disable iff reads its flag
+  // after the edge's updates, so a flag set on the reset edge itself would arm that edge.
   bit  reset_seen;
-  wire unarmed = !reset_seen;
+  bit  armed;
+  wire unarmed = !armed;
 
-  initial reset_seen = 1'b0;
+  initial begin
+    reset_seen = 1'b0;
+    armed = 1'b0;
+  end
 
-  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    armed <= reset_seen;
+  end
 
   // The bank is read from pclk with no handshake, so these hold through rst_n as well.
   a_bank_still :
